@@ -1,0 +1,500 @@
+Lakebed-PKA design
+==================
+
+Lakebed-PKA computes Montgomery products, modular exponentiations and RSA-CRT
+signatures on one array of processing elements (PEs) joined in a ring. All
+arithmetic works on 32-bit words. A modulus has ``s`` words, with ``s`` from 32
+to 128 in the product (1,024 to 4,096 bits) and from 1 to ``MAX_WORDS`` in the
+RTL, so that the small builds can be simulated and proved. There is one clock
+(480 MHz) and one synchronous, active-low reset.
+
+This page is the contract between the units. What the host sees is in
+``interface.rst``. Widths, codes and field positions are in
+``rtl/lkb_defs.vh``, and the port lists of every unit are fixed by
+``rtl/lkb_top.v``.
+
+Units
+-----
+
+.. code-block:: text
+
+    AXI4-Lite --+                      +----------- lkb_fmgr <-- alarms from every unit
+    AXI4 64b ---+ lkb_regs -- job --> lkb_seq -- op/commit --+--> lkb_mmarray --CS words--> lkb_fadd --> bank write
+    irq <-------+    |                    |                  |        ^  | q, qf                 |
+                     +-- host port --> lkb_opmem <-----------+--------+  +------> lkb_resid <----+
+
+=============  ====================================================================
+Unit           Job
+=============  ====================================================================
+lkb_regs       AXI4-Lite registers, job queue, completion queue, interrupt, AXI4
+               window onto HB
+lkb_opmem      Seven banks of SRAM macros with SECDED, engine and host ports, slot
+               clear, zeroization sweep, ECC counters
+lkb_seq        Job sequencer: setup, window precompute, exponentiation, CRT,
+               verification, release
+lkb_mmarray    PE ring, operand feed, ring buffer, fix pass, product mode, retirement
+               bypass
+lkb_fadd       Word-serial ALU: resolves the array's carry-save result and runs every
+               vector operation
+lkb_resid      Residues modulo 2^16-1, slot tags, end-of-operation checks
+lkb_fmgr       Alarm collection, retry policy, PE retirement, abort, lock, error log
+=============  ====================================================================
+
+Reset and sweep
+---------------
+
+Every control register is reset synchronously by ``rst_n``. Memory contents
+are not reset by the flop reset. Instead lkb_opmem starts its zeroization
+sweep in the first cycle after reset ends. The sweep writes zero to every row
+of every bank in 2,048 cycles and owns every bank port while it runs
+(``sweep_busy`` is high). While ``sweep_busy`` is high lkb_seq takes no job,
+lkb_resid holds every slot tag invalid and lkb_regs refuses submission and holds
+the AXI4 window's READY signals low. The zeroize command and a lock start the
+same sweep through ``sweep_req``.
+
+Memory
+------
+
+Banks and rows
+~~~~~~~~~~~~~~
+
+Each bank is two ``fakeram7_2048x39`` macros, each behind ``lkb_ram_2048x39``.
+Word ``w`` of a bank lives in macro ``w[0]`` at row ``w >> 1``, so one row
+holds an aligned word pair. Every port of lkb_opmem moves one row (64 bits, the
+even word in bits 31:0) per access. Every slot starts on an even word.
+
+=====  =======  ==================================================================
+Bank   Code     Holds
+=====  =======  ==================================================================
+W0     0        Working values of the main chain (the p chain of RSA_CRT)
+W1     1        Working values of the main chain
+W2     2        Working values of the second chain (the q chain) and temporaries
+W3     3        Working values of the second chain and temporaries
+TB     4        Window tables (one per chain), R mod N and R^2 mod N of every context
+MD     5        Modulus streams only: N, Ñ and N' of the contexts N, p and q
+HB     6        Host bank: key slots and I/O slots, the only bank the host sees
+=====  =======  ==================================================================
+
+Engine ports
+~~~~~~~~~~~~
+
+lkb_opmem has eight engine read ports, one engine write port, one host port
+and one slot-clear writer. A request is presented for one cycle
+(``rd_req`` with bank, row and sideband). The row's data and the sideband come
+back on ``rd_valid``/``rd_data``/``rd_side_out`` exactly ``LKB_RD_LAT`` (3)
+cycles later, after SECDED correction. A write request carries a row of data
+and the word mask in its sideband, and a read issued in the cycle after a write
+request sees the written data.
+
+===========  ====  =======================================================
+Port         Code  User
+===========  ====  =======================================================
+ARR_A        0     lkb_mmarray, multiplier words a_i
+ARR_B        1     lkb_mmarray, B stream at PE 0, re-read every round
+ARR_NT       2     lkb_mmarray, Ñ stream at PE 0, re-read every round
+ARR_N        3     lkb_mmarray, N' and the N stream of the fix bus
+FADD_A       4     lkb_fadd, first operand
+FADD_B       5     lkb_fadd, second operand
+FADD_N       6     lkb_fadd, modulus
+SEQ_E        7     lkb_seq, exponent words
+===========  ====  =======================================================
+
+A bank serves one row access per cycle, which is its budget of two words per
+cycle. lkb_opmem does not arbitrate between engine ports: the units and the
+placement rules below keep every bank within budget, and a bound assertion
+flags any cycle in which two engine requests name one bank. The host port is
+granted (``host_gnt``) only in a cycle in which no engine port and no writer
+names HB, so engine timing never depends on host traffic.
+
+A stream that consumes one word per cycle therefore reads one row every other
+cycle. Every unit keeps a phase bit that toggles every cycle from reset, so all
+units agree on it, and places its streams on fixed phases:
+
+==========================  ==========  =========
+Stream                      Phase of    Phase of
+                            chain 0     chain 1
+==========================  ==========  =========
+ARR_B, ARR_NT               0           1
+ARR_A, ARR_N                1           0
+FADD_A                      0
+FADD_B, FADD_N              1
+==========================  ==========  =========
+
+The write port and SEQ_E take any cycle in which their bank has no other
+access. Placement rules, which lkb_seq follows and assertions check:
+
+- No operation writes a slot it reads, so every operation can be retried from
+  its sources.
+- An operation never writes a bank that it reads.
+- MD carries only N, Ñ and N'. They enter either as modulus streams or, in the
+  N'·N product of setup, as the A and B operands.
+- SEQ_E reads only while no datapath operation is in flight.
+
+Sideband
+~~~~~~~~
+
+Every read and write carries an 11-bit sideband ``{chain, slot, first, last,
+wmask}`` that lkb_opmem returns unchanged with the data. ``wmask`` marks the
+valid words of the row (bit 0 the even word), ``first`` and ``last`` mark the
+first and last row of one stream and ``slot`` names the slot whose tag the
+stream must match. lkb_resid taps every returned read and the write port and
+uses the sideband to check tags.
+
+SECDED
+~~~~~~
+
+Every 32-bit word is stored with seven check bits (extended Hamming). A
+single-bit error is corrected on read and counted. A double-bit error on an
+engine read raises an ``ECC`` alarm naming the bank and word address, and the
+returned data is then undefined. On a host read it gives SLVERR and is counted
+in the uncorrectable counter, and it raises no alarm.
+
+Slot clear
+~~~~~~~~~~
+
+``clr_req`` with a bank, first row and row count makes lkb_opmem write zero
+rows there, one per cycle, outside lkb_fadd and the retry path. ``clr_busy``
+is high from the request until the last row is written. lkb_seq uses it to
+clear the output slot on every ending other than success.
+
+Slots and tags
+--------------
+
+lkb_seq names every value by a slot id (0 to 63) as well as a bank and word
+address. lkb_resid keeps a tag per slot: the residue modulo 2^16-1 of the value
+last committed there, stored with SECDED of its own (22 bits) and written back
+corrected when a single error is found on read. A tag becomes valid when an
+operation writing that slot commits and invalid on ``tags_clear`` (job start)
+and during the sweep.
+
+Every read stream is checked against its slot's tag at its last row. The
+residue of a stream is the sum of its 16-bit halves modulo 2^16-1 (with 0xFFFF
+read as 0), so a stream must read exactly the words that were written: every
+slot is read with the length it was written with. A stream of a slot whose tag
+is not valid raises ``RES_TAG``, except on HB, whose inputs are written by the
+host. The output region of the running job in HB is slot 63, and its tag is
+set when the engine writes the result there.
+
+=========  =====================================================================
+Slots      Use
+=========  =====================================================================
+0 to 15    Working slots, four per bank W0 to W3 (id = bank * 4 + n)
+16 to 31   Window table of chain 0 (entry 0 to 15)
+32 to 47   Window table of chain 1
+48 to 56   N, Ñ and N' of the contexts N (48 to 50), p (51 to 53) and q (54 to 56)
+57 to 62   R mod N and R^2 mod N of the contexts N, p and q
+63         HB: key, input and output regions of the running job
+=========  =====================================================================
+
+Addresses of a slot are chosen by lkb_seq. MD is laid out as context base
+(1,024 words per context) plus 0 for N, 256 for Ñ and 512 for N'.
+
+Operations
+----------
+
+lkb_seq issues one operation with ``op_issue`` for one cycle and the descriptor
+``op_desc``. It issues an array operation (MM, PROD, PRODNT) only while
+``arr_ready`` is high and a vector operation only while ``fadd_ready`` is high.
+Every datapath unit snoops the same issue. The descriptor holds the opcode, the
+chain, the modulus context, four lengths in words (``len_a``, ``len_b``,
+``len_n`` and ``len_d``) and three operands (A, B, D), each a bank, word address
+and slot id.
+
+========  =========================================================================
+Opcode    Result
+========  =========================================================================
+MM        D = A·B·2^(-32(len_a+2)) mod N, with 0 <= D < 2N, len_d = len_n + 1.
+          B < 2N, A any value of len_a words. Any len_a from 1 (long A reduces).
+PROD      D = A·B, len_d = len_a + len_b
+PRODNT    D = (A·B + 1) / 2^64, len_d = len_a + len_b - 2. The low 64 bits of A·B
+          must be all ones, or lkb_fadd raises an alarm. Used for Ñ = (N'·N+1)/2^64.
+ADD       D = A + B mod 2^(32 len_d); flag_neg is the carry out
+SUB       D = A - B mod 2^(32 len_d); flag_neg is the borrow out
+CMP       No write. flag_lt = (A < B), flag_eq = (A == B)
+DBL       A is a signed value of len_d = len_n + 1 words with |A| < N.
+          D = 2A - N if A >= 0, else 2A + N, so |D| < N again
+NORM      A signed as for DBL. D = A + N if A < 0, else A; len_d = len_n
+CANON     0 <= A < 2N. D = A - N if A >= N, else A; len_d = len_n
+MSUB      0 <= A, B < N. D = A - B mod N; len_d = len_n
+COPY      D = A, zero-extended to len_d
+CLEAR     D = 0 over len_d words (reads nothing)
+POW2      D = 2^k over len_d words, with k taken from the address field of operand
+          B (reads nothing)
+NINV      D = -A^(-1) mod 2^64 from the low two words of A (odd); len_d = 2.
+          A is read whole so that its tag is checked.
+========  =========================================================================
+
+Operands are read with their own lengths and zero-extended inside the
+operation. Every operation takes a fixed number of cycles for its lengths,
+whatever the values. lkb_fadd's vector operations run at one word per cycle;
+DBL takes at most ``len_n + 4`` cycles, and operations that need the sign of a
+whole subtraction before writing (CANON, MSUB) make two passes.
+
+End, commit and retry
+~~~~~~~~~~~~~~~~~~~~~
+
+lkb_fadd pulses ``done`` (with the chain) when an operation's last word is
+written, or for CMP when its flags are final. lkb_resid finishes the
+operation's end checks and pulses ``op_end`` with ``op_end_ok`` a fixed two
+cycles later. Every alarm of an operation is raised no later than its
+``op_end``.
+
+lkb_fmgr decides at ``op_end``. With no alarm since the operation was issued it
+pulses ``op_commit``: lkb_resid writes the tag of D and lkb_seq advances. On an
+alarm it pulses ``dp_flush``, and lkb_mmarray, lkb_fadd and lkb_resid drop
+every operation in flight and are idle again (``*_idle``) within 40 cycles.
+lkb_fmgr then pulses ``op_retry``, and lkb_seq issues the same operation again
+from its sources, or ``op_abort`` to end the job with a fault status. The flags
+of CMP, SUB and ADD are valid from ``done`` until the next issue.
+
+Montgomery algorithm
+--------------------
+
+We use quotient pipelining with one iteration of delay, so that each quotient
+is a single word and the array never waits for a multiplication by N'. The
+per-modulus constants are computed by the engine:
+
+- N' = -N^(-1) mod 2^64 (two words).
+- Ñ = (N'·N + 1) / 2^64, which is exact and below N, so Ñ has ``s`` words.
+- R = 2^(32(s+3)), R mod N and R^2 mod N.
+
+A multiplication scans A one word per iteration (a_i, zero past the end of A)
+for m = len_a + 2 iterations, starting from T_0 = 0:
+
+.. code-block:: text
+
+    q_i     = T_i mod 2^32
+    T_(i+1) = floor(T_i / 2^32) + 2^32 · (q_i·Ñ + a_i·B)
+
+then one fix step with a two-word quotient:
+
+.. code-block:: text
+
+    q_f = T_m · N' mod 2^64
+    T'  = (T_m + q_f·N) / 2^64
+
+T' is congruent to A·B·2^(-32m) modulo N, and with B < 2N it is below 2N for
+any A of len_a words, so intermediate values need no conditional subtraction.
+An ordinary operand has s+1 words, so m = s+3 and T' = A·B·R^(-1) mod N.
+
+Word 0 of T_(i+1) is word 1 of T_i, so q_(i+2) depends on q_i only through the
+word-0 products of iteration i. The quotient loop therefore spans two
+iterations, which sets the start spacing of the array.
+
+With Q = sum of q_i·2^(32i) a multiplication obeys
+2^64·A·B + (Q·N' + 2^(32m)·q_f)·N = T'·2^(32m+64). Every power of 2^16 is 1
+modulo 2^16-1, so lkb_resid checks
+
+.. code-block:: text
+
+    |A|·|B| + (|Q|·|N'| + |q_f|)·|N| = |T'|        (mod 2^16-1)
+
+where |Q| is the sum of the q_i. This identity holds for any iteration count,
+so lkb_mmarray also checks, before its last result word leaves, that exactly m
+iterations ran and that every pass and the fix pass emitted the word count
+their lengths give (``ARR_CTL`` alarm). Each pass of a PE obeys
+
+.. code-block:: text
+
+    |T_out| = |T_in| - |q_i| + |q_i|·|Ñ| + |a_i|·|B|
+
+and that per-pass check runs in the PE, so it names the PE.
+
+Product mode turns the quotient products off. The dropped low words are then
+the product's low words: with q_i forced to zero, word 0 of T_i for i = 2 to
+m-1 is word i-2 of A·B, and T_m holds the rest. PROD emits those len_a words,
+then the len_b words of T_m, and has no fix pass. PRODNT emits the same
+product into lkb_fadd, which checks the two lowest words and adds one.
+
+Array
+-----
+
+Passes and stages
+~~~~~~~~~~~~~~~~~
+
+One iteration is one pass of a PE over the words of T. Iteration i goes to the
+i-th active PE in ring order, starting at PE 0 for every operation. T words
+travel from PE to PE in carry-save form through the link register of each PE.
+The operand words b_j and ñ_j travel beside them through two registers per hop,
+and a_i is latched by the PE at the start of its pass.
+
+A PE has three register stages:
+
+============  ============================================================================
+Stage         Work
+============  ============================================================================
+Resolve       Word 0 of the upstream link goes through a checked 32-bit adder that gives
+              q_i (and, in product mode, the dropped word) and the overflow into word 1.
+Product       Both 32x32 partial-product arrays (a_i·b_j and q_i·ñ_j) and the whole
+              carry-save tree, written layer by layer with predicted parity per layer.
+Accumulate    Adds the T word from the upstream link and the carried high part of the
+              previous product. Its register is the link to the next PE.
+============  ============================================================================
+
+PE k resolves q_k at cycle x_k, forms its output word 0 at x_k + 1 and has the
+word-0 products in its product register at the end of x_k + 1. Output word 1
+leaves at the end of x_k + 2, so PE k+1 resolves q_(k+1) at x_k + 2 and PE k+2
+resolves q_(k+2) at exactly x_k + 4. The start spacing is two cycles.
+
+A pass covers s+3 words of T. After the last active PE, T goes through the
+ring buffer to PE 0 for the next round. When s+3 is more than twice the number
+of active PEs, the buffer holds the words while PE 0 finishes its previous
+pass, at most s+3-2P words. B and Ñ enter the ring at PE 0 and every round
+re-reads them from their banks.
+
+Fix pass and output
+~~~~~~~~~~~~~~~~~~~
+
+The PE after the last iteration computes q_f from the two low words of T_m
+with its own multipliers. It then takes N from the fix bus, which reaches
+every PE, with the second multiplier fed N one word later, and emits s+1
+words of T'. Those words leave on the result stream to lkb_fadd, one per cycle
+at most, as a sum word and a 33-bit carry word whose total is the word's value
+(``LKB_CSW``). lkb_fadd resolves them with a carry chain and writes them.
+
+The array also sends every q_i (``q_valid``/``q_data``) and the two words of q_f
+(``qf_valid``/``qf_data``, low word first) to lkb_resid.
+
+Checks of the array
+~~~~~~~~~~~~~~~~~~~
+
+============================  ======================  ==============================
+Check                         Alarm source            Names
+============================  ======================  ==============================
+Parity of each CSA layer      PE_CSA                  PE, word, iteration, chain
+Parity of pipeline and link   PE_REG                  PE, word, iteration, chain
+registers
+Checked quotient adder        PE_QADD                 PE, iteration, chain
+Per-pass residue              PE_PASS                 PE, iteration, chain
+Ring buffer parity            RING                    source only
+Feed register parity          FEED                    source only
+Fix bus parity                FIXBUS                  source only
+Iteration and word counts,    ARR_CTL                 source only
+duplicated counters
+============================  ======================  ==============================
+
+Only the first four may lead to retirement. The alarm's detail field holds
+the operation's slot of D for every array alarm.
+
+Retirement
+~~~~~~~~~~
+
+``retired_mask`` removes PEs from the ring by a bypass around their
+arithmetic and registers, and their iterations go to the remaining PEs in ring
+order. lkb_fmgr changes the mask only while the array is idle and always
+leaves at least one PE active.
+
+Two in flight
+~~~~~~~~~~~~~
+
+The p and q chains of RSA_CRT are independent. A multiplication of the other
+chain may start once every PE it will use is free when its pass arrives. At
+most two multiplications are in flight, each with its own chain tag, residues
+and commit. The phases of chain 1's streams are the opposite of chain 0's.
+
+Vector unit (lkb_fadd)
+----------------------
+
+lkb_fadd runs at one word per cycle. Every carry and borrow chain spans one
+32-bit word per cycle and is duplicated. Each word is checked by comparing
+the two chains (equivalence) and by a predicted parity of the sum, as in the
+carry-select adder scheme of *Concurrent Error Detecting Carry Select Adders*.
+An alarm (``FADD``) names the word index in ``word`` and the operation's D slot
+in the detail field. N' is computed bit-serially (64 steps of a shift and a
+conditional add), which takes a fixed 64-plus-read cycles.
+
+Residues (lkb_resid)
+--------------------
+
+lkb_resid accumulates residues of every read stream and of the write stream,
+sums the q_i of each chain and checks at ``op_end``:
+
+- MM: |A|·|B| + (|Q|·|N'| + |q_f|)·|N| = |T'|, with |N| and |N'| the tags of
+  the context's N and N' slots;
+- PROD: |A|·|B| = |D|; PRODNT: |A|·|B| + 1 = |D|;
+- every tag check of every stream of the operation.
+
+It also gives lkb_mmarray the tags of the B slot and of the context's Ñ slot
+for each chain (``ctx_res_b``, ``ctx_res_nt``), valid two cycles after the
+issue, for the per-pass check. Alarms are ``RES_MUL`` (end check, naming the D
+slot) and ``RES_TAG`` (naming the slot whose tag failed).
+
+Sequencer (lkb_seq)
+-------------------
+
+A job is taken when it is offered and lkb_seq is idle and not held by the
+sweep. lkb_seq pulses ``tags_clear`` and ``job_start``, checks the lengths and
+runs its steps, then pulses ``cpl_valid`` with the status and the job's cycle
+count and ``job_end``.
+
+==========  ===================================================================
+Job         Steps
+==========  ===================================================================
+MONTMUL     Setup of N' and Ñ, one MM of A and B, CANON, release.
+            Returns A·B·R^(-1) mod N with R = 2^(32(s+3)).
+MODEXP      Setup, to-Montgomery of the base, 16-entry table (table[0] = R mod
+            N), then for every 4-bit window four squarings and one multiplication
+            by the table entry, from-Montgomery, CANON, release.
+RSA_CRT     Setup for p and q, m mod p and m mod q, both exponentiations in
+            lockstep, m_q reduced mod p by one CANON, Garner h = qinv·(m_p - m_q)
+            mod p, S = m_q + q·h, verification S^e mod N == m mod N with S read
+            back from the output slot, release.
+==========  ===================================================================
+
+Setup per context computes N' with NINV, Ñ with PRODNT (whose check of the low
+two words also checks N'), and R mod N and R^2 mod N from 2^(bitlen-1) by DBL
+steps, NORM and a chain of MM squarings. The sequence of operations depends
+only on the public lengths: every window multiplies, even by table[0], and the
+shorter of dp and dq is padded to the longer's window count. Exponent words are
+read twice into separate registers that feed the two window decoders.
+
+Release: the result is written into the job's output slot first. For RSA_CRT
+the verification reads S back from that slot. lkb_seq opens the slot
+(``slot_open``) only after the compare succeeds and its count of committed
+operations equals the count that the lengths give. Every other ending clears
+the output slot with the slot-clear writer before the completion is pushed.
+
+Protection: the loop counters, the job lengths and the window decode are
+duplicated and compared every cycle; state codes are at Hamming distance 3 or
+more; the operation count is checked before release; the state is saved with
+parity at every commit so that a sequencer alarm (``SEQ``, naming the step) can
+roll it back.
+
+Fault manager (lkb_fmgr)
+------------------------
+
+================================  ======================================================
+Event                             Action
+================================  ======================================================
+Alarm during an operation         Flush, then retry the operation; at most two retries
+First retry alarms at the same    Retire that PE before the second retry (at most four,
+PE and word as the original       at most P-1 in small builds)
+Third failure, or a PE failure    Abort the job with status FAULT
+with no PE left to retire
+VERIFY alarm                      Abort with status VERIFY
+Sequencer alarm                   Roll lkb_seq back, count as a failure of the operation
+Every abort                       Abort counter + 1; at the threshold, lock
+Zeroize command or lock           Stop lkb_seq, cancel the running and queued jobs,
+                                  sweep every bank, hold submission until the sweep ends
+================================  ======================================================
+
+Only the PE sources can retire a PE. Every alarm and every action goes into
+the 16-entry error log.
+
+Budgets
+-------
+
+One multiplication, issue to commit, including the first bank read and SECDED:
+
+=====================  ===========  ===================  =========  ===================
+s                      Iterations   Last pass starts     Commit     CRT pair
+=====================  ===========  ===================  =========  ===================
+32 (1,024 bits)        35           68                   ~122       ~214
+64 (2,048 bits)        67           138                  ~227       ~418
+128 (4,096 bits)       131          528                  ~677       not used
+=====================  ===========  ===================  =========  ===================
+
+The specification's limits are 260 cycles for one 2,048-bit multiplication,
+360,000 cycles for an RSA-2048 CRT signature with verification and 1,450,000
+for RSA-4096, each with dp and dq blinded by 64 bits, and no worse than twice
+these with one PE retired.
