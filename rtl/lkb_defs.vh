@@ -242,9 +242,17 @@
 `define LKB_ID_VALUE 32'h4C4B_4101
 `define LKB_ABORT_THRESH_RESET 8'd4
 
-// Error log entry: {tag, bank, addr, iter, word, pe, chain, action, src}
+// Error log entry
 `define LKB_ELOG_W 64
 `define LKB_ELOG_DEPTH 16
+`define LKB_ELOG_SRC 3:0
+`define LKB_ELOG_ACT 6:4
+`define LKB_ELOG_CHAIN 7
+`define LKB_ELOG_PE 12:8
+`define LKB_ELOG_WORD 20:13
+`define LKB_ELOG_ITER 28:21
+`define LKB_ELOG_DETAIL 47:32
+`define LKB_ELOG_TAG 63:48
 
 // AXI widths
 `define LKB_AXIL_AW 8
