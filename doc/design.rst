@@ -448,6 +448,14 @@ only on the public lengths: every window multiplies, even by table[0], and the
 shorter of dp and dq is padded to the longer's window count. Exponent words are
 read twice into separate registers that feed the two window decoders.
 
+The R^2 slots (58, 60 and 62) hold R^2·2^(-32) mod N of their context, which
+brings an s-word value into Montgomery form with one MM. The entry-0 slots of
+the window tables (16 and 32) hold the constant 1, and table entry 0 is read
+from the context's R slot. The SEQ alarm's detail field gives the reason in
+bits 15:12 (1 counter, 2 length copy, 3 window decode, 4 state code, 5
+operation count, 6 checkpoint parity, 7 commit chain) and the program step in
+bits 6:0.
+
 Release: the result is written into the job's output slot first. For RSA_CRT
 the verification reads S back from that slot. lkb_seq opens the slot
 (``slot_open``) only after the compare succeeds and its count of committed

@@ -78,8 +78,8 @@ Off    Name            Access  Reset        Fields
                                             (read-only, writes ignored); [1] LOCK: set when
                                             the engine locks, write 1 to clear
 0x14   FLUSH           RW      0            [3:0] DISCARDED, queued jobs discarded by the last
-                                            zeroize or lock; [4] RUNNING, a running job was
-                                            cancelled; [31] VALID. Writing 1 to bit 31 clears
+                                            zeroize or lock; [4] RUNNING, a job was running
+                                            when the flush happened; [31] VALID. Writing 1 to bit 31 clears
                                             the register.
 0x20   JOB_DESC0       RW      0            [3:0] OPCODE; [4] KEY_SLOT; [6:5] IO_SLOT;
                                             [31:16] TAG
@@ -138,8 +138,10 @@ and:
   1 <= DBITS <= PBITS + 64 and 2 <= EBITS <= 64.
 
 An invalid descriptor is accepted into the queue and completes with status
-INVALID without touching memory. The moduli N, p and q must be odd, and an
-even modulus ends the job with status FAULT. A value with more bits than its
+INVALID without touching memory. NBITS, PBITS and QBITS must be the exact bit
+lengths of N, p and q (top bit set), because setup starts from 2^(bitlen-1).
+The moduli N, p and q must be odd, and an even modulus ends the job with
+status FAULT. A value with more bits than its
 length field states is used as the lengths give: the words above the stated
 word count are ignored, and any bits above the stated bit length within the
 top word make the result undefined.

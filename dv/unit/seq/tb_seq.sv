@@ -1,0 +1,1174 @@
+// Unit testbench of lkb_seq with a behavioural datapath, memory and fault manager
+
+`timescale 1ns / 1ps
+`include "lkb_defs.vh"
+
+typedef bit [1023:0] big_t;
+
+localparam int TB_MAX_WORDS = 8;
+localparam int WATCHDOG_CYCLES = 400000;
+
+interface seq_if;
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+  logic                     rst_n;
+  logic                     job_valid;
+  logic [   `LKB_JOB_W-1:0] job_desc;
+  logic                     job_ready;
+  logic                     cpl_valid;
+  logic [   `LKB_TAG_W-1:0] cpl_tag;
+  logic [  `LKB_STAT_W-1:0] cpl_status;
+  logic [   `LKB_CYC_W-1:0] cpl_cycles;
+  logic                     busy;
+  logic [   `LKB_TAG_W-1:0] cur_tag;
+  logic [ `LKB_KSLOT_W-1:0] kslot;
+  logic [`LKB_IOSLOT_W-1:0] ioslot;
+  logic                     slot_open;
+  logic                     slot_close;
+  logic [`LKB_IOSLOT_W-1:0] slot_index;
+  logic                     mul_cyc_valid;
+  logic [   `LKB_CYC_W-1:0] mul_cyc;
+  logic                     op_issue;
+  logic [    `LKB_OP_W-1:0] op_desc;
+  logic                     arr_ready;
+  logic                     fadd_ready;
+  logic                     fadd_done;
+  logic                     flag_lt;
+  logic                     flag_eq;
+  logic                     flag_neg;
+  logic                     op_commit;
+  logic                     op_retry;
+  logic                     op_abort;
+  logic                     commit_chain;
+  logic                     stop;
+  logic                     tags_clear;
+  logic                     job_start;
+  logic                     job_end;
+  logic                     rd_req;
+  logic [  `LKB_BANK_W-1:0] rd_bank;
+  logic [   `LKB_ROW_W-1:0] rd_row;
+  logic [  `LKB_SIDE_W-1:0] rd_side;
+  logic                     rd_valid;
+  logic [ `LKB_DWORD_W-1:0] rd_data;
+  logic                     clr_req;
+  logic [  `LKB_BANK_W-1:0] clr_bank;
+  logic [   `LKB_ROW_W-1:0] clr_row;
+  logic [   `LKB_LEN_W-1:0] clr_rows;
+  logic                     clr_busy;
+  logic                     sweep_busy;
+  logic                     alarm_valid;
+  logic [ `LKB_ALARM_W-1:0] alarm;
+  int                       inject_kind;
+endinterface
+
+class SeqCase;
+  string name;
+  int op;
+  int nbits;
+  int pbits;
+  int qbits;
+  int ebits;
+  int dbits;
+  big_t n;
+  big_t e;
+  big_t p;
+  big_t q;
+  big_t dp;
+  big_t dq;
+  big_t qinv;
+  big_t a;
+  big_t b;
+  big_t want;
+
+  function new(string name);
+    this.name = name;
+  endfunction
+
+  function int words();
+    return (nbits + 31) / 32;
+  endfunction
+endclass
+
+// What the fault-manager model does to one job
+class Scenario;
+  string label = "";
+  int retry_at = -1;
+  int abort_at = -1;
+  int corrupt_at = -1;
+  int stop_at = -1;
+  int force_at = -1;
+  int force_kind = 0;
+  int expect_status = `LKB_STAT_OK;
+  int expect_alarm_src = 0;
+  bit expect_no_ops = 0;
+endclass
+
+// Operand memory: seven banks of 32-bit words
+class MemModel;
+  bit [31:0] mem[`LKB_NUM_BANKS][`LKB_BANK_WORDS];
+
+  function big_t read(int bank, int addr, int len);
+    big_t v = '0;
+    for (int i = len - 1; i >= 0; i--) v = (v << 32) | big_t'(mem[bank][(addr+i)%`LKB_BANK_WORDS]);
+    return v;
+  endfunction
+
+  function void write(int bank, int addr, int len, big_t v);
+    for (int i = 0; i < len; i++) begin
+      mem[bank][(addr+i)%`LKB_BANK_WORDS] = v[31:0];
+      v = v >> 32;
+    end
+  endfunction
+
+  function void clear_all();
+    for (int b = 0; b < `LKB_NUM_BANKS; b++)
+    for (int a = 0; a < `LKB_BANK_WORDS; a++) mem[b][a] = 32'h0;
+  endfunction
+endclass
+
+// Decoded operation descriptor
+class OpDesc;
+  int code;
+  int chain;
+  int ctx;
+  int la;
+  int lb;
+  int ln;
+  int ld;
+  int a_bank;
+  int a_addr;
+  int a_slot;
+  int b_bank;
+  int b_addr;
+  int b_slot;
+  int d_bank;
+  int d_addr;
+  int d_slot;
+  bit [`LKB_OP_W-1:0] raw;
+
+  function new(bit [`LKB_OP_W-1:0] d);
+    raw = d;
+    code = int'(d[`LKB_OP_CODE]);
+    chain = int'(d[`LKB_OP_CHAIN]);
+    ctx = int'(d[`LKB_OP_CTX]);
+    la = int'(d[`LKB_OP_LEN_A]);
+    lb = int'(d[`LKB_OP_LEN_B]);
+    ln = int'(d[`LKB_OP_LEN_N]);
+    ld = int'(d[`LKB_OP_LEN_D]);
+    a_slot = int'(d[44:39]);
+    a_addr = int'(d[56:45]);
+    a_bank = int'(d[59:57]);
+    b_slot = int'(d[65:60]);
+    b_addr = int'(d[77:66]);
+    b_bank = int'(d[80:78]);
+    d_slot = int'(d[86:81]);
+    d_addr = int'(d[98:87]);
+    d_bank = int'(d[101:99]);
+  endfunction
+
+  function bit reads_a();
+    return !(code inside {`LKB_OP_CLEAR, `LKB_OP_POW2});
+  endfunction
+
+  function bit reads_b();
+    return code inside {`LKB_OP_MM, `LKB_OP_PROD, `LKB_OP_PRODNT, `LKB_OP_ADD, `LKB_OP_SUB,
+                        `LKB_OP_CMP, `LKB_OP_MSUB};
+  endfunction
+
+  function bit reads_mod();
+    return code inside {`LKB_OP_MM, `LKB_OP_DBL, `LKB_OP_NORM, `LKB_OP_CANON, `LKB_OP_MSUB};
+  endfunction
+
+  function bit writes_d();
+    return code != `LKB_OP_CMP;
+  endfunction
+
+  function bit is_array();
+    return code inside {`LKB_OP_MM, `LKB_OP_PROD, `LKB_OP_PRODNT};
+  endfunction
+
+  function string name();
+    case (code)
+      `LKB_OP_MM: return "MM";
+      `LKB_OP_PROD: return "PROD";
+      `LKB_OP_PRODNT: return "PRODNT";
+      `LKB_OP_ADD: return "ADD";
+      `LKB_OP_SUB: return "SUB";
+      `LKB_OP_CMP: return "CMP";
+      `LKB_OP_DBL: return "DBL";
+      `LKB_OP_CANON: return "CANON";
+      `LKB_OP_COPY: return "COPY";
+      `LKB_OP_CLEAR: return "CLEAR";
+      `LKB_OP_NINV: return "NINV";
+      `LKB_OP_MSUB: return "MSUB";
+      `LKB_OP_NORM: return "NORM";
+      `LKB_OP_POW2: return "POW2";
+      default: return "???";
+    endcase
+  endfunction
+endclass
+
+`include "seq_cases.svh"
+
+// One operation between its issue and its commit, retry or abort
+class InFlight;
+  OpDesc d;
+  int index;
+  int issued_at;
+  int done_at;
+  int decide_at;
+  bit lt;
+  bit eq;
+  bit neg;
+endclass
+
+// Datapath, memory and fault manager model around one lkb_seq
+class SeqEnv;
+  virtual seq_if vif;
+  MemModel mem;
+  int cycle;
+  int errors;
+  int passed;
+  int failed;
+
+  // Job context, as the host wrote it
+  int kslot_base;
+  int io_base;
+  int job_s;
+  bit out_written;
+  int slot_len[64];
+  bit slot_valid[64];
+
+  // Operation in flight
+  InFlight q[$];
+  int next_index;
+  int committed_index;
+  bit [`LKB_OP_W-1:0] issued_desc[int];
+  int pairs;
+  bit [`LKB_OP_W-1:0] schedule[$];
+  int retry_pending;
+  int last_commit;
+  int late_issues;
+  int max_gap;
+  int last_issue;
+  int mm_expect_cyc[$];
+  bit flag_lt_v;
+  bit flag_eq_v;
+  bit flag_neg_v;
+
+  // Fault-manager events
+  int retry_at_cycle;
+  int abort_at_cycle;
+  int stop_from;
+  int stop_until;
+  int sweep_until;
+  int seq_alarms;
+  int alarm_streak;
+  int verify_alarms;
+  int last_alarm_src;
+  int last_alarm_reason;
+
+  // Read port and clear
+  int rd_pipe_at[$];
+  bit [`LKB_DWORD_W-1:0] rd_pipe_data[$];
+  int clr_until;
+  int clr_seen;
+  int clr_row_seen;
+  int clr_rows_seen;
+
+  // Per-job counters
+  int ops_issued;
+  int ops_committed;
+  int mm_committed;
+  int mul_cyc_pulses;
+  bit slot_open_seen;
+  bit drop_job_valid;
+  bit offer_job;
+  bit retried;
+  bit full_ready;
+
+  function new(virtual seq_if vif);
+    this.vif = vif;
+    mem = new();
+    errors = 0;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    sweep_until = 0;
+    full_ready = $test$plusargs("full_ready");
+  endfunction
+
+  function void err(string msg);
+    $display("[%0d] ERROR: %s", cycle, msg);
+    errors++;
+  endfunction
+
+  // Big-number helpers
+  function big_t mask_words(big_t v, int len);
+    big_t m;
+    if (len >= 32) return v;
+    m = (big_t'(1) << (32 * len)) - 1;
+    return v & m;
+  endfunction
+
+  function big_t mod_n(int ctx, int len);
+    return mem.read(`LKB_BANK_MD, ctx * 1024, len);
+  endfunction
+
+  function void check_slot_read(int bank, int slot, int len, string which);
+    if (bank == `LKB_BANK_HB) begin
+      if (slot != `LKB_SLOT_HB) err($sformatf("%s: HB read with slot %0d", which, slot));
+      return;
+    end
+    if (!slot_valid[slot]) err($sformatf("%s: slot %0d read before it was written", which, slot));
+    else if (slot_len[slot] != len)
+      err($sformatf(
+          "%s: slot %0d written with %0d words, read with %0d", which, slot, slot_len[slot], len));
+  endfunction
+
+  function void check_slot_bank(int bank, int slot, string which);
+    int want;
+    if (slot < 16) want = slot / 4;
+    else if (slot < 48) want = `LKB_BANK_TB;
+    else if (slot < 57) want = `LKB_BANK_MD;
+    else if (slot < 63) want = `LKB_BANK_TB;
+    else want = `LKB_BANK_HB;
+    if (bank != want) err($sformatf("%s: slot %0d placed in bank %0d", which, slot, bank));
+  endfunction
+
+  function void check_hb_read(int addr, int len, string which);
+    int out_lo = io_base + 256;
+    if (out_written && !(addr >= out_lo && addr + len <= out_lo + 128))
+      err($sformatf("%s: HB input read at %0d after the output was written", which, addr));
+  endfunction
+
+  // Placement rules of every issued operation
+  function void check_rules(OpDesc d);
+    int md_reads = 0;
+    if (d.reads_a()) begin
+      check_slot_bank(d.a_bank, d.a_slot, "A");
+      check_slot_read(d.a_bank, d.a_slot, d.la, "A");
+      if (d.a_bank == `LKB_BANK_HB) check_hb_read(d.a_addr, d.la, "A");
+      if (d.writes_d() && d.a_bank == d.d_bank)
+        err($sformatf("%s writes bank %0d that it reads (A)", d.name(), d.d_bank));
+      if (d.a_bank == `LKB_BANK_MD) md_reads++;
+    end
+    if (d.reads_b()) begin
+      check_slot_bank(d.b_bank, d.b_slot, "B");
+      check_slot_read(d.b_bank, d.b_slot, d.lb, "B");
+      if (d.b_bank == `LKB_BANK_HB) check_hb_read(d.b_addr, d.lb, "B");
+      if (d.writes_d() && d.b_bank == d.d_bank)
+        err($sformatf("%s writes bank %0d that it reads (B)", d.name(), d.d_bank));
+      if (d.b_bank == `LKB_BANK_MD) md_reads++;
+    end
+    if (md_reads != 0 && d.code != `LKB_OP_PRODNT && !(d.code == `LKB_OP_COPY) &&
+        !(d.code == `LKB_OP_NINV))
+      err($sformatf("%s reads MD as an operand", d.name()));
+    if (d.code == `LKB_OP_COPY && d.a_bank == `LKB_BANK_MD) err("COPY reads MD");
+    if (d.code == `LKB_OP_NINV && d.a_bank == `LKB_BANK_MD) err("NINV reads MD");
+    if (d.reads_mod() && d.d_bank == `LKB_BANK_MD) err($sformatf("%s writes MD", d.name()));
+    if (d.reads_mod()) begin
+      if (!slot_valid[48+3*d.ctx])
+        err($sformatf("%s in context %0d before its N", d.name(), d.ctx));
+      else if (slot_len[48+3*d.ctx] != d.ln)
+        err($sformatf("%s len_n %0d, N has %0d words", d.name(), d.ln, slot_len[48+3*d.ctx]));
+    end
+    if (d.code == `LKB_OP_MM) begin
+      if (!slot_valid[49+3*d.ctx] || !slot_valid[50+3*d.ctx])
+        err("MM before N tilde and N' of its context");
+    end
+    if (d.writes_d()) begin
+      check_slot_bank(d.d_bank, d.d_slot, "D");
+      if (d.d_bank == `LKB_BANK_MD && (d.d_slot < 48 || d.d_slot > 56))
+        err("MD written outside N streams");
+      if (d.d_bank == `LKB_BANK_HB) begin
+        if (d.d_addr != io_base + 256) err($sformatf("HB write at %0d", d.d_addr));
+        if (d.ld != job_s) err($sformatf("output written with %0d words, s = %0d", d.ld, job_s));
+      end
+      if (d.d_bank != `LKB_BANK_HB && d.d_addr % 2 != 0) err("slot on an odd word");
+    end
+  endfunction
+
+  // Execute one operation on the memory, as the opcode table states
+  function void execute(OpDesc d);
+    big_t a, b, n, nt, np, t, r, lim, one;
+    bit neg;
+    int m;
+    a   = d.reads_a() ? mem.read(d.a_bank, d.a_addr, d.la) : '0;
+    b   = d.reads_b() ? mem.read(d.b_bank, d.b_addr, d.lb) : '0;
+    n   = d.reads_mod() ? mod_n(d.ctx, d.ln) : '0;
+    r   = '0;
+    lim = big_t'(1) << (32 * d.ld);
+    case (d.code)
+      `LKB_OP_MM: begin
+        nt = mem.read(`LKB_BANK_MD, d.ctx * 1024 + 256, d.ln);
+        np = mem.read(`LKB_BANK_MD, d.ctx * 1024 + 512, 2);
+        if (b >= 2 * n) err($sformatf("MM with B >= 2N (slot %0d)", d.b_slot));
+        t = '0;
+        m = d.la + 2;
+        for (int i = 0; i < m; i++) begin
+          big_t ai = (i < d.la) ? ((a >> (32 * i)) & 32'hFFFF_FFFF) : '0;
+          big_t qi = t & 32'hFFFF_FFFF;
+          t = (t >> 32) + ((qi * nt + ai * b) << 32);
+        end
+        np = (t * np) & {64{1'b1}};
+        t  = t + np * n;
+        if ((t & {64{1'b1}}) != 0) err("MM fix step not exact (N' or N tilde wrong)");
+        r = t >> 64;
+        if (r >= 2 * n) err("MM result not below 2N");
+        if (((r << (32 * m)) % n) != ((a * b) % n)) err("MM result not congruent");
+      end
+      `LKB_OP_PROD: r = a * b;
+      `LKB_OP_PRODNT: begin
+        t = a * b;
+        if ((t & {64{1'b1}}) != {64{1'b1}}) err("PRODNT low words not all ones");
+        r = (t + 1) >> 64;
+      end
+      `LKB_OP_ADD: begin
+        t = a + b;
+        flag_neg_v = (t >= lim);
+        r = t % lim;
+      end
+      `LKB_OP_SUB: begin
+        flag_neg_v = (a < b);
+        r = (a + lim - (b % lim)) % lim;
+      end
+      `LKB_OP_CMP: begin
+        flag_lt_v = (a < b);
+        flag_eq_v = (a == b);
+      end
+      `LKB_OP_DBL, `LKB_OP_NORM: begin
+        big_t sl = big_t'(1) << (32 * d.la);
+        if (d.la != d.ln + 1) err($sformatf("%s reads %0d words, len_n %0d", d.name(), d.la, d.ln));
+        neg = a[32*d.la-1];
+        t   = neg ? sl - a : a;
+        if (t >= n) err($sformatf("%s input not below N", d.name()));
+        if (d.code == `LKB_OP_DBL) begin
+          if (!neg) r = (2 * t >= n) ? 2 * t - n : (lim - (n - 2 * t)) % lim;
+          else r = (n >= 2 * t) ? n - 2 * t : (lim - (2 * t - n)) % lim;
+        end else begin
+          r = neg ? n - t : t;
+        end
+      end
+      `LKB_OP_CANON: begin
+        if (a >= 2 * n) err("CANON input not below 2N");
+        r = (a >= n) ? a - n : a;
+      end
+      `LKB_OP_MSUB: begin
+        if (a >= n || b >= n) err("MSUB input not below N");
+        r = (a >= b) ? a - b : a + n - b;
+      end
+      `LKB_OP_COPY: r = a;
+      `LKB_OP_CLEAR: r = '0;
+      `LKB_OP_POW2: r = big_t'(1) << d.b_addr;
+      `LKB_OP_NINV: begin
+        big_t x = 1;
+        big_t a64 = a & {64{1'b1}};
+        if (a[0] == 1'b0) err("NINV of an even value");
+        for (int i = 0; i < 7; i++) x = (x * (2 - ((a64 * x) & {64{1'b1}}))) & {64{1'b1}};
+        one = big_t'(1) << 64;
+        r   = (one - x) & {64{1'b1}};
+      end
+      default: err($sformatf("unknown opcode %0d", d.code));
+    endcase
+    if (d.writes_d()) mem.write(d.d_bank, d.d_addr, d.ld, mask_words(r, d.ld));
+  endfunction
+
+  // The window lookup is the only operand that may follow the exponent value
+  function bit [`LKB_OP_W-1:0] schedule_entry(OpDesc d);
+    bit [`LKB_OP_W-1:0] e = d.raw;
+    if (d.code == `LKB_OP_MM && ((d.b_slot >= 16 && d.b_slot < 48) || d.b_slot inside {57, 59, 61}))
+      e[`LKB_OP_SRC_B] = '0;
+    return e;
+  endfunction
+
+  // Two jobs of equal lengths must issue the same operations
+  task automatic check_schedule(SeqCase a, SeqCase b, int tag);
+    bit [`LKB_OP_W-1:0] first[$];
+    int err0 = errors;
+    Scenario sc = new();
+    sc.label = "schedule";
+    run_job(a, sc, tag);
+    first = schedule;
+    run_job(b, sc, tag + 4);
+    if (first.size() != schedule.size())
+      err($sformatf("%0d operations against %0d for equal lengths", first.size(), schedule.size()));
+    else
+      foreach (first[i])
+        if (first[i] != schedule[i]) begin
+          err($sformatf("operation %0d differs between jobs of equal lengths", i));
+          break;
+        end
+    $display("schedule %s / %s: %0d operations %s", a.name, b.name, first.size(),
+             (errors == err0) ? "PASS" : "FAIL");
+    if (errors == err0) passed++;
+    else failed++;
+  endtask
+
+  // Host image of one job
+  function void load_job(SeqCase c, int kslot, int ioslot);
+    int s = c.words();
+    int sp = (c.pbits + 31) / 32;
+    kslot_base = kslot * 1024;
+    io_base = 2048 + ioslot * 512;
+    job_s = s;
+    mem.write(`LKB_BANK_HB, kslot_base + 0, s, c.n);
+    if (c.op == `LKB_JOB_MODEXP)
+      mem.write(`LKB_BANK_HB, kslot_base + 256, (c.ebits + 31) / 32, c.e);
+    if (c.op == `LKB_JOB_RSA_CRT) begin
+      mem.write(`LKB_BANK_HB, kslot_base + 256, 2, c.e);
+      mem.write(`LKB_BANK_HB, kslot_base + 512, sp, c.p);
+      mem.write(`LKB_BANK_HB, kslot_base + 576, sp, c.q);
+      mem.write(`LKB_BANK_HB, kslot_base + 640, (c.dbits + 31) / 32, c.dp);
+      mem.write(`LKB_BANK_HB, kslot_base + 712, (c.dbits + 31) / 32, c.dq);
+      mem.write(`LKB_BANK_HB, kslot_base + 784, sp, c.qinv);
+    end
+    mem.write(`LKB_BANK_HB, io_base + 0, s, c.a);
+    mem.write(`LKB_BANK_HB, io_base + 128, s, c.b);
+    // stale data in the output region must never be released
+    for (int i = 0; i < 128; i++) mem.mem[`LKB_BANK_HB][io_base+256+i] = 32'hDEAD_0000 + i;
+  endfunction
+
+  function bit [`LKB_JOB_W-1:0] make_desc(SeqCase c, int kslot, int ioslot, int tag);
+    bit [`LKB_JOB_W-1:0] d = '0;
+    d[`LKB_JOB_OPC] = c.op[3:0];
+    d[`LKB_JOB_KSLOT] = kslot[0];
+    d[`LKB_JOB_IOSLOT] = ioslot[1:0];
+    d[`LKB_JOB_TAG] = tag[15:0];
+    d[`LKB_JOB_NBITS] = c.nbits[12:0];
+    d[`LKB_JOB_PBITS] = c.pbits[12:0];
+    d[`LKB_JOB_QBITS] = c.qbits[12:0];
+    d[`LKB_JOB_EBITS] = c.ebits[12:0];
+    d[`LKB_JOB_DBITS] = c.dbits[12:0];
+    return d;
+  endfunction
+
+  task automatic reset_dut();
+    vif.rst_n = 0;
+    vif.job_valid = 0;
+    vif.job_desc = '0;
+    vif.arr_ready = 0;
+    vif.fadd_ready = 0;
+    vif.fadd_done = 0;
+    vif.flag_lt = 0;
+    vif.flag_eq = 0;
+    vif.flag_neg = 0;
+    vif.op_commit = 0;
+    vif.op_retry = 0;
+    vif.op_abort = 0;
+    vif.commit_chain = 0;
+    vif.stop = 0;
+    vif.rd_valid = 0;
+    vif.rd_data = '0;
+    vif.clr_busy = 0;
+    vif.sweep_busy = 1;
+    repeat (5) @(negedge vif.clk);
+    vif.rst_n   = 1;
+    sweep_until = cycle + 40;
+  endtask
+
+  // One cycle of every responder: drive inputs at the negedge, then look at outputs
+  task automatic step(Scenario sc);
+    @(negedge vif.clk);
+    cycle++;
+    if (drop_job_valid) begin
+      vif.job_valid  = 0;
+      drop_job_valid = 0;
+    end
+    if (offer_job) begin
+      vif.job_valid = 1;
+      offer_job = 0;
+    end
+    vif.fadd_done = 0;
+    vif.op_commit = 0;
+    vif.op_retry = 0;
+    vif.op_abort = 0;
+    vif.rd_valid = 0;
+    vif.sweep_busy = (cycle < sweep_until);
+    vif.stop = (cycle >= stop_from && cycle < stop_until);
+    vif.arr_ready = full_ready || ($urandom_range(0, 9) < 8);
+    vif.fadd_ready = full_ready || ($urandom_range(0, 9) < 8);
+    vif.clr_busy = (cycle < clr_until);
+
+    // Read port returns
+    if (rd_pipe_at.size() > 0 && rd_pipe_at[0] == cycle) begin
+      vif.rd_valid = 1;
+      vif.rd_data  = rd_pipe_data[0];
+      void'(rd_pipe_at.pop_front());
+      void'(rd_pipe_data.pop_front());
+    end
+
+    // Operation end and the fault manager decision, in issue order
+    foreach (q[k]) begin
+      if (cycle == q[k].done_at) begin
+        vif.fadd_done = 1;
+        vif.flag_lt   = q[k].lt;
+        vif.flag_eq   = q[k].eq;
+        vif.flag_neg  = q[k].neg;
+      end
+    end
+    if (q.size() > 0 && cycle == q[0].decide_at) begin
+      InFlight f = q[0];
+      if (f.index == sc.abort_at) begin
+        vif.op_abort = 1;
+        q.delete();
+      end else if (f.index == sc.retry_at && !retried) begin
+        // a retry must not depend on what the failed attempts wrote
+        foreach (q[k])
+        if (q[k].d.writes_d())
+          mem.write(q[k].d.d_bank, q[k].d.d_addr, q[k].d.ld, {32{32'hBAD0_BAD0}});
+        vif.op_retry = 1;
+        q.delete();
+        retried = 1;
+        next_index = committed_index;
+      end else begin
+        OpDesc cur = f.d;
+        void'(q.pop_front());
+        if (f.index == sc.corrupt_at && cur.writes_d()) begin
+          // a fault that no concurrent check saw: flip one bit of the committed result
+          mem.mem[cur.d_bank][cur.d_addr] ^= 32'h0000_0010;
+        end
+        vif.op_commit = 1;
+        vif.commit_chain = cur.chain[0];
+        last_commit = cycle;
+        alarm_streak = 0;
+        ops_committed++;
+        committed_index = f.index + 1;
+        if (cur.code == `LKB_OP_MM) begin
+          mm_committed++;
+          mm_expect_cyc.push_back(cycle - f.issued_at);
+        end
+        if (cur.writes_d() && cur.d_bank != `LKB_BANK_HB) begin
+          slot_valid[cur.d_slot] = 1;
+          slot_len[cur.d_slot]   = cur.ld;
+        end
+        if (cur.writes_d() && cur.d_bank == `LKB_BANK_HB) out_written = 1;
+      end
+    end
+    if (cycle == retry_at_cycle) begin
+      vif.op_retry   = 1;
+      retry_at_cycle = -1;
+    end
+    if (cycle == abort_at_cycle) begin
+      vif.op_abort   = 1;
+      abort_at_cycle = -1;
+    end
+
+    #1;
+
+    // Issue
+    if (vif.op_issue) begin
+      OpDesc   d = new(vif.op_desc);
+      InFlight f = new();
+      if (q.size() >= 2) err("third operation issued while two are in flight");
+      if (q.size() == 1) begin
+        OpDesc first = q[0].d;
+        pairs++;
+        if (!(first.code == `LKB_OP_MM && first.chain == 0 && d.code == `LKB_OP_MM && d.chain == 1))
+          err("second operation in flight is not the chain 1 MM of a pair");
+        if (d.a_slot == first.d_slot || d.b_slot == first.d_slot || d.d_slot == first.d_slot)
+          err("the two operations in flight share a slot");
+        if (d.d_bank == first.a_bank || d.d_bank == first.b_bank ||
+            first.d_bank == d.a_bank || first.d_bank == d.b_bank)
+          err("one operation in flight writes a bank the other reads");
+      end
+      if (d.is_array() && !vif.arr_ready) err("array operation issued without arr_ready");
+      if (!d.is_array() && !vif.fadd_ready) err("vector operation issued without fadd_ready");
+      f.index = next_index++;
+      if (issued_desc.exists(f.index)) begin
+        if (issued_desc[f.index] != vif.op_desc) err("retried operation differs from the original");
+      end else begin
+        issued_desc[f.index] = vif.op_desc;
+        ops_issued++;
+        schedule.push_back(schedule_entry(d));
+      end
+      retry_pending = 0;
+      if (last_commit >= 0 && cycle - last_commit > 2) late_issues++;
+      if (last_commit >= 0 && cycle - last_commit > max_gap) max_gap = cycle - last_commit;
+      last_commit = -1;
+      last_issue  = cycle;
+      check_rules(d);
+      flag_lt_v  = 0;
+      flag_eq_v  = 0;
+      flag_neg_v = 0;
+      execute(d);
+      f.d = d;
+      f.lt = flag_lt_v;
+      f.eq = flag_eq_v;
+      f.neg = flag_neg_v;
+      f.issued_at = cycle;
+      f.done_at = cycle + 3 + d.ld + $urandom_range(0, 6);
+      foreach (q[k]) if (q[k].done_at >= f.done_at) f.done_at = q[k].done_at + 1;
+      f.decide_at = f.done_at + 3;
+      q.push_back(f);
+    end
+
+    // Exponent reads
+    if (vif.rd_req) begin
+      int row = int'(vif.rd_row);
+      if (q.size() != 0) err("exponent read while an operation is in flight");
+      if (vif.rd_bank != `LKB_BANK_HB) err("exponent read outside HB");
+      if (out_written) err("exponent read after the output was written");
+      if (row * 2 < kslot_base + 256 || row * 2 >= kslot_base + 1024)
+        err("exponent read outside the key slot");
+      rd_pipe_at.push_back(cycle + `LKB_RD_LAT);
+      rd_pipe_data.push_back({mem.mem[`LKB_BANK_HB][2*row+1], mem.mem[`LKB_BANK_HB][2*row]});
+    end
+
+    // Slot clear
+    if (vif.clr_req) begin
+      clr_seen++;
+      clr_row_seen = int'(vif.clr_row);
+      clr_rows_seen = int'(vif.clr_rows);
+      clr_until = cycle + 1 + int'(vif.clr_rows);
+      for (int r = 0; r < int'(vif.clr_rows); r++) begin
+        mem.mem[vif.clr_bank][2*(clr_row_seen+r)]   = 0;
+        mem.mem[vif.clr_bank][2*(clr_row_seen+r)+1] = 0;
+      end
+    end
+
+    if (vif.mul_cyc_valid) begin
+      mul_cyc_pulses++;
+      if (mm_expect_cyc.size() == 0) err("mul_cyc pulse without an MM commit");
+      else if (int'(vif.mul_cyc) != mm_expect_cyc[0])
+        err($sformatf("mul_cyc %0d, expected %0d", vif.mul_cyc, mm_expect_cyc[0]));
+      if (mm_expect_cyc.size() != 0) void'(mm_expect_cyc.pop_front());
+    end
+
+    if (vif.slot_open) begin
+      if (slot_open_seen) err("second slot_open");
+      slot_open_seen = 1;
+    end
+
+    // Alarms: the fault manager rolls back on SEQ, aborts on VERIFY
+    if (vif.alarm_valid) begin
+      last_alarm_src = int'(vif.alarm[`LKB_AL_SRC]);
+      last_alarm_reason = int'(vif.alarm[15:12]);
+      $display("[%0d] alarm src %0d detail %h", cycle, last_alarm_src, vif.alarm[`LKB_AL_DETAIL]);
+      if (last_alarm_src == `LKB_ASRC_SEQ) begin
+        seq_alarms++;
+        alarm_streak++;
+        q.delete();
+        next_index = committed_index;
+        retry_pending = 0;
+        // the third failure in a row ends the job, as the fault manager policy does
+        if (alarm_streak >= 3) abort_at_cycle = cycle + 20;
+        else retry_at_cycle = cycle + 20;
+      end else if (last_alarm_src == `LKB_ASRC_VERIFY) begin
+        verify_alarms++;
+        abort_at_cycle = cycle + 3;
+      end else begin
+        err("alarm with an unexpected source");
+      end
+    end
+  endtask
+
+  // Run one job end to end and check what comes out
+  task automatic run_job(SeqCase c, Scenario sc, int tag);
+    int kslot = tag % 2;
+    int ioslot = tag % 4;
+    bit [`LKB_JOB_W-1:0] desc;
+    int start;
+    int err0 = errors;
+    bit taken = 0;
+    int take_cycle = 0;
+    bit done = 0;
+    bit [31:0] got_status;
+    big_t got;
+
+    load_job(c, kslot, ioslot);
+    desc = make_desc(c, kslot, ioslot, tag);
+    for (int i = 0; i < 64; i++) begin
+      slot_valid[i] = 0;
+      slot_len[i]   = 0;
+    end
+    out_written = 0;
+    q.delete();
+    schedule.delete();
+    mm_expect_cyc.delete();
+    issued_desc.delete();
+    next_index = 0;
+    committed_index = 0;
+    pairs = 0;
+    retry_pending = 0;
+    retried = 0;
+    last_commit = -1;
+    late_issues = 0;
+    max_gap = 0;
+    ops_issued = 0;
+    ops_committed = 0;
+    mm_committed = 0;
+    mul_cyc_pulses = 0;
+    slot_open_seen = 0;
+    seq_alarms = 0;
+    alarm_streak = 0;
+    verify_alarms = 0;
+    last_alarm_src = 0;
+    last_alarm_reason = 0;
+    retry_at_cycle = -1;
+    abort_at_cycle = -1;
+    stop_from = -1;
+    stop_until = -1;
+    clr_seen = 0;
+    start = cycle;
+
+    vif.job_desc = desc;
+    offer_job = 1;
+    while (!done) begin
+      step(sc);
+      if (vif.job_ready) begin
+        if (taken) err("job taken twice");
+        if (vif.sweep_busy) err("job taken during the sweep");
+        if (!vif.tags_clear || !vif.job_start || !vif.slot_close)
+          err("take without tags_clear, job_start and slot_close");
+        if (int'(vif.slot_index) != ioslot) err("slot_close names the wrong slot");
+        taken = 1;
+        take_cycle = cycle;
+        drop_job_valid = 1;
+      end else if (taken && vif.busy) begin
+        if (int'(vif.cur_tag) != tag || int'(vif.ioslot) != ioslot || int'(vif.kslot) != kslot)
+          err("job identity not held while busy");
+      end
+      if (sc.stop_at >= 0 && ops_issued == sc.stop_at + 1 && stop_from < 0) begin
+        stop_from   = cycle + 1;
+        stop_until  = cycle + 4;
+        sweep_until = cycle + 30;
+      end
+      if (sc.force_at >= 0 && ops_issued == sc.force_at + 1 && q.size() != 0) begin
+        vif.inject_kind = sc.force_kind;
+        sc.force_at = -1;
+      end
+      if (vif.cpl_valid) begin
+        done = 1;
+        got_status = 32'(vif.cpl_status);
+        if (!vif.job_end) err("cpl_valid without job_end");
+        if (int'(vif.cpl_tag) != tag) err("completion tag");
+        if (int'(vif.cpl_cycles) != cycle - take_cycle)
+          err($sformatf("cpl_cycles %0d, take to push %0d", vif.cpl_cycles, cycle - take_cycle));
+      end
+      if (cycle - start > WATCHDOG_CYCLES) begin
+        err("watchdog: job did not complete");
+        done = 1;
+        got_status = 32'hFFFF_FFFF;
+      end
+    end
+    @(negedge vif.clk);
+    cycle++;
+    if (vif.busy) err("busy after the completion");
+
+    // Results
+    got = mem.read(`LKB_BANK_HB, io_base + 256, job_s);
+    if (got_status != 32'(sc.expect_status))
+      err($sformatf("status %0d, expected %0d", got_status, sc.expect_status));
+    if (sc.expect_status == `LKB_STAT_OK) begin
+      if (!slot_open_seen) err("success without slot_open");
+      if (got != c.want) err($sformatf("result %h, expected %h", got, c.want));
+      if (late_issues != 0)
+        $display(
+            "  note: %0d issues later than two cycles after a commit (max gap %0d)",
+            late_issues,
+            max_gap
+        );
+    end else begin
+      if (slot_open_seen) err("slot opened on a failed job");
+      if (sc.expect_status != `LKB_STAT_CANCEL) begin
+        if (clr_seen != 1) err($sformatf("%0d output clears, expected 1", clr_seen));
+        if (clr_row_seen * 2 != io_base + 256 || clr_rows_seen * 2 < 128)
+          err("clear covers the wrong region");
+        for (int i = 0; i < 128; i++)
+        if (mem.mem[`LKB_BANK_HB][io_base+256+i] != 0) begin
+          err("output region not cleared");
+          break;
+        end
+      end
+    end
+    if (sc.expect_no_ops && ops_issued != 0) err("operations issued for an invalid job");
+    if (sc.expect_alarm_src != 0 && last_alarm_src != sc.expect_alarm_src)
+      err($sformatf("alarm source %0d, expected %0d", last_alarm_src, sc.expect_alarm_src));
+    if (mul_cyc_pulses != mm_committed && sc.expect_status != `LKB_STAT_CANCEL)
+      err($sformatf("%0d mul_cyc pulses for %0d MM commits", mul_cyc_pulses, mm_committed));
+    $display(
+        "job %-22s %-12s status %0d cycles %0d ops %0d (MM %0d, pairs %0d) alarms seq %0d verify %0d %s",
+        c.name, sc.label, got_status, cycle - start, ops_committed, mm_committed, pairs,
+        seq_alarms, verify_alarms, (errors == err0) ? "PASS" : "FAIL");
+    if (errors == err0) passed++;
+    else failed++;
+    repeat (3) step(sc);
+  endtask
+endclass
+
+module tb_seq;
+  seq_if vif ();
+  wire clk = vif.clk;
+
+  lkb_seq #(
+      .MAX_WORDS(TB_MAX_WORDS)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (vif.rst_n),
+      .job_valid    (vif.job_valid),
+      .job_desc     (vif.job_desc),
+      .job_ready    (vif.job_ready),
+      .cpl_valid    (vif.cpl_valid),
+      .cpl_tag      (vif.cpl_tag),
+      .cpl_status   (vif.cpl_status),
+      .cpl_cycles   (vif.cpl_cycles),
+      .busy         (vif.busy),
+      .cur_tag      (vif.cur_tag),
+      .kslot        (vif.kslot),
+      .ioslot       (vif.ioslot),
+      .slot_open    (vif.slot_open),
+      .slot_close   (vif.slot_close),
+      .slot_index   (vif.slot_index),
+      .mul_cyc_valid(vif.mul_cyc_valid),
+      .mul_cyc      (vif.mul_cyc),
+      .op_issue     (vif.op_issue),
+      .op_desc      (vif.op_desc),
+      .arr_ready    (vif.arr_ready),
+      .fadd_ready   (vif.fadd_ready),
+      .fadd_done    (vif.fadd_done),
+      .flag_lt      (vif.flag_lt),
+      .flag_eq      (vif.flag_eq),
+      .flag_neg     (vif.flag_neg),
+      .op_commit    (vif.op_commit),
+      .op_retry     (vif.op_retry),
+      .op_abort     (vif.op_abort),
+      .commit_chain (vif.commit_chain),
+      .stop         (vif.stop),
+      .tags_clear   (vif.tags_clear),
+      .job_start    (vif.job_start),
+      .job_end      (vif.job_end),
+      .rd_req       (vif.rd_req),
+      .rd_bank      (vif.rd_bank),
+      .rd_row       (vif.rd_row),
+      .rd_side      (vif.rd_side),
+      .rd_valid     (vif.rd_valid),
+      .rd_data      (vif.rd_data),
+      .clr_req      (vif.clr_req),
+      .clr_bank     (vif.clr_bank),
+      .clr_row      (vif.clr_row),
+      .clr_rows     (vif.clr_rows),
+      .clr_busy     (vif.clr_busy),
+      .sweep_busy   (vif.sweep_busy),
+      .alarm_valid  (vif.alarm_valid),
+      .alarm        (vif.alarm)
+  );
+
+  // Cycle trace with +trace
+  initial begin
+    if ($test$plusargs("trace"))
+      forever begin
+        @(negedge clk);
+        #2;
+        $display("T %0t c=%0d st=%b jv=%b jr=%b sw=%b stop=%b pc=%0d iss=%b cpl=%b", $time,
+                 env.cycle, dut.state_reg, vif.job_valid, vif.job_ready, vif.sweep_busy, vif.stop,
+                 dut.pc_reg, vif.op_issue, vif.cpl_valid);
+      end
+  end
+
+  // Single-cycle upsets of sequencer state
+  logic [15:0] opcnt_bumped;
+
+  task automatic inject(int kind);
+    opcnt_bumped = dut.opcnt_reg + 16'd1;
+    case (kind)
+      1: begin
+        force dut.dbl_b_reg = dut.dbl_reg ^ 9'd4;
+        @(negedge clk);
+        release dut.dbl_b_reg;
+      end
+      2: begin
+        force dut.dec_b0 = dut.dec_a0 ^ 4'd1;
+        @(negedge clk);
+        release dut.dec_b0;
+      end
+      3: begin
+        force dut.state_reg = 7'b0000000;
+        @(negedge clk);
+        release dut.state_reg;
+      end
+      4: begin
+        force dut.opcnt_reg = opcnt_bumped;
+        @(negedge clk);
+        release dut.opcnt_reg;
+      end
+      5: begin
+        force dut.u_len.sp_b_reg = ~dut.u_len.sp_reg ^ 8'd2;
+        @(negedge clk);
+        release dut.u_len.sp_b_reg;
+      end
+      default: ;
+    endcase
+  endtask
+
+  initial vif.inject_kind = 0;
+  always @(negedge clk) begin
+    if (vif.inject_kind != 0) begin
+      automatic int kind = vif.inject_kind;
+      vif.inject_kind = 0;
+      #2;
+      inject(kind);
+    end
+  end
+
+  SeqEnv  env;
+  SeqCase cases[$];
+
+  function automatic SeqCase find(string name);
+    foreach (cases[i]) if (cases[i].name == name) return cases[i];
+    $fatal(1, "no case %s", name);
+    return null;
+  endfunction
+
+  function automatic Scenario plain();
+    Scenario sc = new();
+    return sc;
+  endfunction
+
+  initial begin
+    Scenario sc;
+    SeqCase bad;
+    int tag = 1;
+
+    load_cases(cases);
+    env = new(vif);
+    env.mem.clear_all();
+    env.reset_dut();
+
+    // Every case, fault free
+    foreach (cases[i]) begin
+      env.run_job(cases[i], plain(), tag);
+      tag++;
+    end
+
+    // The operation sequence follows the lengths only
+    env.check_schedule(find("same_len_modexp_a"), find("same_len_modexp_b"), tag);
+    tag += 8;
+    env.check_schedule(find("same_len_crt_a"), find("same_len_crt_b"), tag);
+    tag += 8;
+
+    // Retry of an MM inside the CRT window loop and of a DBL in setup
+    sc = plain();
+    sc.label = "retry";
+    sc.retry_at = 450;
+    env.run_job(find("crt_2w_msg1"), sc, tag++);
+    sc = plain();
+    sc.label = "retry-next";
+    sc.retry_at = 451;
+    env.run_job(find("crt_2w_msg1"), sc, tag++);
+    sc = plain();
+    sc.label = "retry-dbl";
+    sc.retry_at = 12;
+    env.run_job(find("modexp_1w"), sc, tag++);
+
+    // Abort in the middle of a MODEXP
+    sc = plain();
+    sc.label = "abort";
+    sc.abort_at = 60;
+    sc.expect_status = `LKB_STAT_FAULT;
+    env.run_job(find("modexp_3w_emax"), sc, tag++);
+
+    // A result corrupted without any alarm must fail verification
+    sc = plain();
+    sc.label = "verify-fail";
+    sc.corrupt_at = 600;
+    sc.expect_status = `LKB_STAT_VERIFY;
+    sc.expect_alarm_src = `LKB_ASRC_VERIFY;
+    env.run_job(find("crt_4w"), sc, tag++);
+
+    // Stop during a job, then a normal job after the sweep
+    sc = plain();
+    sc.label = "stop";
+    sc.stop_at = 40;
+    sc.expect_status = `LKB_STAT_CANCEL;
+    env.run_job(find("modexp_8w"), sc, tag++);
+    env.run_job(find("montmul_8w"), plain(), tag++);
+
+    // Sequencer upsets: duplicated counter, window decoder, state code
+    sc = plain();
+    sc.label = "upset-dbl";
+    sc.force_at = 20;
+    sc.force_kind = 1;
+    sc.expect_alarm_src = `LKB_ASRC_SEQ;
+    env.run_job(find("crt_1w_p_lt_q"), sc, tag++);
+    sc = plain();
+    sc.label = "upset-win";
+    sc.force_at = 150;
+    sc.force_kind = 2;
+    sc.expect_alarm_src = `LKB_ASRC_SEQ;
+    env.run_job(find("modexp_2w_e128"), sc, tag++);
+    sc = plain();
+    sc.label = "upset-state";
+    sc.force_at = 5;
+    sc.force_kind = 3;
+    sc.expect_alarm_src = `LKB_ASRC_SEQ;
+    env.run_job(find("montmul_4w"), sc, tag++);
+
+    // A miscounted operation is saved in the checkpoint, so no retry can release
+    sc = plain();
+    sc.label = "upset-opcnt";
+    sc.force_at = 7;
+    sc.force_kind = 4;
+    sc.expect_status = `LKB_STAT_FAULT;
+    sc.expect_alarm_src = `LKB_ASRC_SEQ;
+    env.run_job(find("montmul_1w"), sc, tag++);
+
+    // A length copy does not come back on a rollback, so the job must end in a fault
+    sc = plain();
+    sc.label = "upset-len";
+    sc.force_at = 100;
+    sc.force_kind = 5;
+    sc.expect_status = `LKB_STAT_FAULT;
+    sc.expect_alarm_src = `LKB_ASRC_SEQ;
+    env.run_job(find("crt_2w_msg0"), sc, tag++);
+
+    // Invalid descriptors
+    bad = new("bad_opcode");
+    bad.op = 5;
+    bad.nbits = 64;
+    sc = plain();
+    sc.label = "invalid";
+    sc.expect_status = `LKB_STAT_INVALID;
+    sc.expect_no_ops = 1;
+    env.run_job(bad, sc, tag++);
+    bad = new("bad_nbits");
+    bad.op = `LKB_JOB_MONTMUL;
+    bad.nbits = 32 * TB_MAX_WORDS + 1;
+    env.run_job(bad, sc, tag++);
+    bad = new("bad_ebits");
+    bad.op = `LKB_JOB_MODEXP;
+    bad.nbits = 64;
+    bad.ebits = 64 + 64 + 1;
+    env.run_job(bad, sc, tag++);
+    bad = new("bad_crt_pq");
+    bad.op = `LKB_JOB_RSA_CRT;
+    bad.nbits = 64;
+    bad.pbits = 32;
+    bad.qbits = 31;
+    bad.dbits = 32;
+    bad.ebits = 17;
+    env.run_job(bad, sc, tag++);
+    bad = new("bad_crt_e");
+    bad.op = `LKB_JOB_RSA_CRT;
+    bad.nbits = 64;
+    bad.pbits = 32;
+    bad.qbits = 32;
+    bad.dbits = 32;
+    bad.ebits = 65;
+    env.run_job(bad, sc, tag++);
+
+    // Decides the exit code
+    if (env.errors != 0 && env.failed == 0) env.failed++;
+    $display("%0d passed, %0d failed", env.passed, env.failed);
+    if (env.failed != 0) $fatal(1, "lkb_seq unit test failed");
+    $finish;
+  end
+
+  // Cycle watchdog for the whole run
+  initial begin
+    repeat (5000000) @(posedge clk);
+    $display("watchdog: run did not finish");
+    $display("0 passed, 1 failed");
+    $fatal(1, "watchdog");
+  end
+endmodule

@@ -1,0 +1,135 @@
+// Protocol assertions of lkb_seq
+
+`include "lkb_defs.vh"
+
+module lkb_seq_chk (
+    input wire                   clk,
+    input wire                   rst_n,
+    input wire                   job_valid,
+    input wire                   job_ready,
+    input wire                   sweep_busy,
+    input wire                   stop,
+    input wire                   busy,
+    input wire                   cpl_valid,
+    input wire [`LKB_STAT_W-1:0] cpl_status,
+    input wire                   job_end,
+    input wire                   job_start,
+    input wire                   tags_clear,
+    input wire                   slot_open,
+    input wire                   slot_close,
+    input wire                   op_issue,
+    input wire [ `LKB_OPC_W-1:0] op_code,
+    input wire                   op_chain,
+    input wire                   arr_ready,
+    input wire                   fadd_ready,
+    input wire                   op_commit,
+    input wire                   op_retry,
+    input wire                   op_abort,
+    input wire                   rd_req,
+    input wire                   clr_req,
+    input wire                   alarm_valid
+);
+
+  // Operations in flight, from issue to commit, retry or abort
+  reg [1:0] inflight_reg;
+  reg alarmed_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_reg <= 2'd0;
+      alarmed_reg  <= 1'b0;
+    end else begin
+      if (op_retry || op_abort || alarm_valid || stop || !busy) inflight_reg <= 2'd0;
+      else inflight_reg <= inflight_reg + {1'b0, op_issue} - {1'b0, op_commit};
+      if (job_start) alarmed_reg <= 1'b0;
+      else if (alarm_valid) alarmed_reg <= 1'b1;
+    end
+  end
+
+  wire [3:0] code = op_code;
+  wire is_array = (code == `LKB_OP_MM) || (code == `LKB_OP_PROD) || (code == `LKB_OP_PRODNT);
+
+  // Job handshake
+  a_take_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> job_valid && !sweep_busy && !busy);
+  a_take_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n) job_ready |-> job_start && tags_clear && slot_close);
+  a_take_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) job_ready |=> busy);
+  a_cpl_end :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> job_end && busy);
+  a_cpl_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |=> !busy);
+
+  // Release only just before an OK completion
+  a_open_then_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_open |=> cpl_valid && (cpl_status == `LKB_STAT_OK));
+  a_ok_after_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid && (cpl_status == `LKB_STAT_OK) |-> $past(
+      slot_open
+  ));
+  a_no_open_on_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) stop |-> !slot_open && !op_issue);
+
+  // Issue rules
+  a_issue_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_issue |-> (is_array ? arr_ready : fadd_ready));
+  a_two_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) op_issue |-> inflight_reg < 2'd2);
+  a_pair_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_issue && (inflight_reg != 2'd0) |-> (code == `LKB_OP_MM) && op_chain);
+  a_issue_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) op_issue |-> busy);
+  a_no_nop :
+  assert property (@(posedge clk) disable iff (!rst_n) op_issue |-> code != `LKB_OP_NOP);
+
+  // Exponent reads only between operations
+  a_eread_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req |-> (inflight_reg == 2'd0) && !op_issue);
+
+  // The output is cleared only on a failed ending
+  a_clear_not_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) clr_req |-> busy && !slot_open);
+
+  // Reachability
+  c_ok :
+  cover property (@(posedge clk) cpl_valid && (cpl_status == `LKB_STAT_OK));
+  c_verify :
+  cover property (@(posedge clk) cpl_valid && (cpl_status == `LKB_STAT_VERIFY));
+  c_cancel :
+  cover property (@(posedge clk) cpl_valid && (cpl_status == `LKB_STAT_CANCEL));
+  c_retry :
+  cover property (@(posedge clk) op_retry && alarmed_reg);
+
+endmodule
+
+bind lkb_seq lkb_seq_chk u_seq_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .job_valid  (job_valid),
+    .job_ready  (job_ready),
+    .sweep_busy (sweep_busy),
+    .stop       (stop),
+    .busy       (busy),
+    .cpl_valid  (cpl_valid),
+    .cpl_status (cpl_status),
+    .job_end    (job_end),
+    .job_start  (job_start),
+    .tags_clear (tags_clear),
+    .slot_open  (slot_open),
+    .slot_close (slot_close),
+    .op_issue   (op_issue),
+    .op_code    (op_desc[`LKB_OP_CODE]),
+    .op_chain   (op_desc[`LKB_OP_CHAIN]),
+    .arr_ready  (arr_ready),
+    .fadd_ready (fadd_ready),
+    .op_commit  (op_commit),
+    .op_retry   (op_retry),
+    .op_abort   (op_abort),
+    .rd_req     (rd_req),
+    .clr_req    (clr_req),
+    .alarm_valid(alarm_valid)
+);
