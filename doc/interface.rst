@@ -105,7 +105,9 @@ Off    Name            Access  Reset        Fields
 0x7C   ELOG_DATA1      RO      0            Selected entry, bits 63:32
 =====  ==============  ======  ===========  ==================================================
 
-Writes of 0 to ABORT_THRESH are refused with SLVERR. CTRL.ZEROIZE is ignored
+Bits outside the listed fields are ignored on write and read as zero. A read
+of a write-only register (CTRL, JOB_SUBMIT, CQ_POP) returns zero with OKAY. A
+write to ABORT_THRESH whose bits 7:0 are zero is refused with SLVERR. CTRL.ZEROIZE is ignored
 while the sweep runs or the engine is locked. A write to CQ_POP while the
 completion queue is empty is answered with SLVERR. A read of CQ_HEAD0 or
 CQ_HEAD1 has no side effect.
@@ -245,11 +247,13 @@ Output region of a closed slot              0, SLVERR           refused, SLVERR
 0x4000 and above                            0, SLVERR           refused, SLVERR
 ==========================================  ==================  =====================
 
-A write beat whose strobes are not all set is not written. A write burst is
+A write beat whose strobes are not all set (all clear included) is not
+written. A beat that has not reached HB when a sweep starts is answered with
+SLVERR: a write beat is not written and a read beat returns zero. A write burst is
 answered with one B response, SLVERR if any beat was refused and OKAY
 otherwise. Bursts are taken one read burst and one write burst at a time, and
 responses carry the burst's ID in order. A double-bit SECDED error on a read
-beat returns SLVERR for that beat and counts in ECC_UNCORR.
+beat returns zero data with SLVERR for that beat and counts in ECC_UNCORR.
 
 Output regions
 ~~~~~~~~~~~~~~
@@ -257,8 +261,8 @@ Output regions
 An output region opens when its job completes with status OK, before the
 completion record becomes visible. It closes when a later job naming that I/O
 slot starts, when a sweep starts (zeroize, lock), and at reset. The state is
-checked on every beat, so a read burst that meets the start of a sweep
-returns SLVERR on its remaining beats.
+sampled for every beat when the beat is issued to HB, so a read burst that
+meets the start of a sweep returns SLVERR on its remaining beats.
 
 Where requests meet
 -------------------
