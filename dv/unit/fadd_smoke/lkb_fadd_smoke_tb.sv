@@ -1,0 +1,694 @@
+// Smoke test of lkb_fadd: every opcode once or twice against a big-number model
+
+`include "lkb_defs.vh"
+
+typedef logic [2047:0] big_t;
+
+// Reference results, written from the operation table
+class fadd_model;
+  static function big_t mask(int words);
+    big_t m = '0;
+    for (int i = 0; i < words * 32; i++) m[i] = 1'b1;
+    return m;
+  endfunction
+
+  static function big_t signed_value(big_t value, int words, output bit negative);
+    negative = value[words*32-1];
+    return value;
+  endfunction
+
+  // D and flags of a vector operation
+  static function void vector_op(input int opc, input big_t a, input big_t b, input big_t n,
+                                 input int len_a, input int len_b, input int len_n, input int len_d,
+                                 input int k, output big_t d, output bit lt, output bit eq,
+                                 output bit neg);
+    big_t full;
+    bit   a_negative;
+    lt  = 0;
+    eq  = 0;
+    neg = 0;
+    d   = '0;
+    case (opc)
+      `LKB_OP_ADD: begin
+        full = a + b;
+        d = full & mask(len_d);
+        neg = full[len_d*32];
+      end
+      `LKB_OP_SUB: begin
+        d   = (a - b) & mask(len_d);
+        neg = (a < b);
+      end
+      `LKB_OP_CMP: begin
+        lt = (a < b);
+        eq = (a == b);
+      end
+      `LKB_OP_DBL: begin
+        void'(signed_value(a, len_a, a_negative));
+        // Two's complement arithmetic modulo 2^(32 len_d)
+        if (a_negative) d = ((a << 1) + n) & mask(len_d);
+        else d = ((a << 1) - n) & mask(len_d);
+      end
+      `LKB_OP_NORM: begin
+        void'(signed_value(a, len_a, a_negative));
+        if (a_negative) d = (a + n) & mask(len_d);
+        else d = a & mask(len_d);
+      end
+      `LKB_OP_CANON: d = (a >= n) ? a - n : a;
+      `LKB_OP_MSUB: d = (a >= b) ? a - b : a + n - b;
+      `LKB_OP_COPY: d = a & mask(len_d);
+      `LKB_OP_CLEAR: d = '0;
+      `LKB_OP_POW2: begin
+        d = '0;
+        if (k < len_d * 32) d[k] = 1'b1;
+      end
+      `LKB_OP_NINV: begin
+        logic [63:0] a64 = a[63:0];
+        logic [63:0] x = 64'd1;
+        // Newton iteration doubles the correct low bits each step
+        for (int i = 0; i < 7; i++) x = x * (64'd2 - a64 * x);
+        d = '0;
+        d[63:0] = -x;
+      end
+      default: ;
+    endcase
+  endfunction
+endclass
+
+// Result checks and counts
+class fadd_scoreboard;
+  int passed = 0;
+  int failed = 0;
+
+  function void check(string name, bit ok, string detail = "");
+    if (ok) passed++;
+    else begin
+      failed++;
+      $display("FAIL %s %s", name, detail);
+    end
+  endfunction
+endclass
+
+module lkb_fadd_smoke_tb;
+
+  // The result line must be the last line of the log, so we leave through libc
+  import "DPI-C" function void exit(int code);
+
+  localparam int WATCHDOG = 4000;
+  localparam int BANK_W2 = 2;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  // DUT ports
+  logic                      op_issue;
+  logic [     `LKB_OP_W-1:0] op_desc;
+  wire                       ready;
+  logic                      flush;
+  wire                       idle;
+  wire  [               2:0] rd_req;
+  wire  [ 3*`LKB_BANK_W-1:0] rd_bank;
+  wire  [  3*`LKB_ROW_W-1:0] rd_row;
+  wire  [ 3*`LKB_SIDE_W-1:0] rd_side;
+  logic [               2:0] rd_valid;
+  logic [3*`LKB_DWORD_W-1:0] rd_data;
+  wire                       wr_req;
+  wire  [   `LKB_BANK_W-1:0] wr_bank;
+  wire  [    `LKB_ROW_W-1:0] wr_row;
+  wire  [  `LKB_DWORD_W-1:0] wr_data;
+  wire  [   `LKB_SIDE_W-1:0] wr_side;
+  logic                      res_valid;
+  logic [    `LKB_CSW_W-1:0] res_word;
+  logic                      res_chain;
+  logic                      res_first;
+  logic                      res_last;
+  wire                       done;
+  wire                       done_chain;
+  wire                       flag_lt;
+  wire                       flag_eq;
+  wire                       flag_neg;
+  wire                       alarm_valid;
+  wire  [  `LKB_ALARM_W-1:0] alarm;
+
+  lkb_fadd dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .op_issue   (op_issue),
+      .op_desc    (op_desc),
+      .ready      (ready),
+      .flush      (flush),
+      .idle       (idle),
+      .rd_req     (rd_req),
+      .rd_bank    (rd_bank),
+      .rd_row     (rd_row),
+      .rd_side    (rd_side),
+      .rd_valid   (rd_valid),
+      .rd_data    (rd_data),
+      .wr_req     (wr_req),
+      .wr_bank    (wr_bank),
+      .wr_row     (wr_row),
+      .wr_data    (wr_data),
+      .wr_side    (wr_side),
+      .res_valid  (res_valid),
+      .res_word   (res_word),
+      .res_chain  (res_chain),
+      .res_first  (res_first),
+      .res_last   (res_last),
+      .done       (done),
+      .done_chain (done_chain),
+      .flag_lt    (flag_lt),
+      .flag_eq    (flag_eq),
+      .flag_neg   (flag_neg),
+      .alarm_valid(alarm_valid),
+      .alarm      (alarm)
+  );
+
+  fadd_scoreboard sb = new();
+
+  // Memory model: three read ports of LKB_RD_LAT cycles and one write port
+  logic [63:0] mem[`LKB_NUM_BANKS][`LKB_BANK_ROWS];
+  logic [2:0] pipe_valid[`LKB_RD_LAT];
+  logic [3*64-1:0] pipe_data[`LKB_RD_LAT];
+  int reads[3];
+  int side_errors;
+  int phase_errors;
+  bit tb_phase;
+
+  always_comb begin
+    rd_valid = pipe_valid[`LKB_RD_LAT-1];
+    rd_data  = pipe_data[`LKB_RD_LAT-1];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tb_phase <= 1'b0;
+      for (int s = 0; s < `LKB_RD_LAT; s++) pipe_valid[s] <= '0;
+    end else begin
+      tb_phase <= ~tb_phase;
+      if (wr_req) begin
+        if (wr_side[0]) mem[wr_bank][wr_row][31:0] <= wr_data[31:0];
+        if (wr_side[1]) mem[wr_bank][wr_row][63:32] <= wr_data[63:32];
+      end
+      for (int s = `LKB_RD_LAT - 1; s > 0; s--) begin
+        pipe_valid[s] <= pipe_valid[s-1];
+        pipe_data[s]  <= pipe_data[s-1];
+      end
+      pipe_valid[0] <= rd_req;
+      for (int p = 0; p < 3; p++) begin
+        pipe_data[0][p*64+:64] <= mem[rd_bank[p*3+:3]][rd_row[p*11+:11]];
+        if (rd_req[p]) reads[p]++;
+      end
+      // FADD_A on phase 0, FADD_B and FADD_N on phase 1
+      if (rd_req[0] && tb_phase) phase_errors++;
+      if ((rd_req[1] || rd_req[2]) && !tb_phase) phase_errors++;
+      if (rd_req[2] && rd_bank[6+:3] != `LKB_BANK_MD) side_errors++;
+    end
+  end
+
+  // Cycle watchdog
+  int cycle = 0;
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > 200000) begin
+      $display("FAIL watchdog at cycle %0d", cycle);
+      $display("%0d passed, %0d failed", sb.passed, sb.failed + 1);
+      exit(1);
+    end
+  end
+
+  // Issue to done, in cycles
+  int issue_cycle = 0;
+  int last_latency = 0;
+  always @(posedge clk) begin
+    if (rst_n && op_issue) issue_cycle <= cycle;
+    if (rst_n && done) last_latency <= cycle - issue_cycle;
+  end
+
+  // Alarm monitor
+  int alarms = 0;
+  logic [`LKB_ALARM_W-1:0] last_alarm;
+  always @(posedge clk) begin
+    if (rst_n && alarm_valid) begin
+      alarms++;
+      last_alarm <= alarm;
+    end
+  end
+
+  // Write stream sideband: first and last rows of every write stream
+  int write_rows = 0;
+  int write_firsts = 0;
+  int write_lasts = 0;
+  always @(posedge clk) begin
+    if (rst_n && wr_req) begin
+      write_rows++;
+      if (wr_side[`LKB_SIDE_FIRST]) write_firsts++;
+      if (wr_side[`LKB_SIDE_LAST]) write_lasts++;
+    end
+  end
+
+  // Helpers
+  function automatic void put(int bank, int addr, big_t value, int words);
+    for (int w = 0; w < words; w++) begin
+      if ((addr + w) % 2 == 0) mem[bank][(addr+w)/2][31:0] = value[w*32+:32];
+      else mem[bank][(addr+w)/2][63:32] = value[w*32+:32];
+    end
+  endfunction
+
+  function automatic big_t get(int bank, int addr, int words);
+    big_t v = '0;
+    for (int w = 0; w < words; w++) begin
+      if ((addr + w) % 2 == 0) v[w*32+:32] = mem[bank][(addr+w)/2][31:0];
+      else v[w*32+:32] = mem[bank][(addr+w)/2][63:32];
+    end
+    return v;
+  endfunction
+
+  function automatic big_t random_big(int words);
+    big_t v = '0;
+    for (int w = 0; w < words; w++) v[w*32+:32] = $urandom;
+    return v;
+  endfunction
+
+  function automatic logic [`LKB_OPND_W-1:0] operand(int bank, int addr, int slot);
+    logic [`LKB_OPND_W-1:0] o;
+    o = '0;
+    o[`LKB_OPND_BANK] = bank[2:0];
+    o[`LKB_OPND_ADDR] = addr[11:0];
+    o[`LKB_OPND_SLOT] = slot[5:0];
+    return o;
+  endfunction
+
+  function automatic logic [`LKB_OP_W-1:0] descriptor(
+      int opc, int chain, int ctx, int len_a, int len_b, int len_n, int len_d,
+      logic [`LKB_OPND_W-1:0] src_a, logic [`LKB_OPND_W-1:0] src_b, logic [`LKB_OPND_W-1:0] dst);
+    logic [`LKB_OP_W-1:0] d;
+    d = '0;
+    d[`LKB_OP_CODE] = opc[3:0];
+    d[`LKB_OP_CHAIN] = chain[0];
+    d[`LKB_OP_CTX] = ctx[1:0];
+    d[`LKB_OP_LEN_A] = len_a[7:0];
+    d[`LKB_OP_LEN_B] = len_b[7:0];
+    d[`LKB_OP_LEN_N] = len_n[7:0];
+    d[`LKB_OP_LEN_D] = len_d[7:0];
+    d[`LKB_OP_SRC_A] = src_a;
+    d[`LKB_OP_SRC_B] = src_b;
+    d[`LKB_OP_DST] = dst;
+    return d;
+  endfunction
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic issue(logic [`LKB_OP_W-1:0] d);
+    int guard = 0;
+    while (!ready) begin
+      @(posedge clk);
+      guard++;
+      if (guard > WATCHDOG) begin
+        sb.check("ready watchdog", 0);
+        return;
+      end
+    end
+    op_issue <= 1'b1;
+    op_desc  <= d;
+    @(posedge clk);
+    op_issue <= 1'b0;
+  endtask
+
+  task automatic wait_done(output int cycles, output bit chain);
+    cycles = 1;
+    while (!done) begin
+      @(posedge clk);
+      cycles++;
+      if (cycles > WATCHDOG) begin
+        sb.check("done watchdog", 0);
+        return;
+      end
+    end
+    chain = done_chain;
+    @(posedge clk);
+  endtask
+
+  // Vector operation with operands in W0 (A), W1 (B) and MD (N), result in W2
+  task automatic run_vector(string name, int opc, big_t a, big_t b, big_t n, int len_a, int len_b,
+                            int len_n, int len_d, int k, int ctx, int chain, output int cycles);
+    big_t exp_d, got_d, canary;
+    bit exp_lt, exp_eq, exp_neg, got_chain;
+    int alarms_before = alarms;
+    int reads_before[3];
+    int exp_reads[3];
+    int rows_before = write_rows;
+    int firsts_before = write_firsts;
+    int lasts_before = write_lasts;
+    int rows_a = (len_a + 1) / 2;
+    int rows_b = (len_b + 1) / 2;
+    int rows_n = (len_n + 1) / 2;
+    bit writes = (opc != `LKB_OP_CMP);
+
+    for (int p = 0; p < 3; p++) reads_before[p] = reads[p];
+    put(0, 64, a, len_a);
+    put(1, 128, b, len_b);
+    put(`LKB_BANK_MD, ctx * 1024, n, len_n);
+    canary = '0;
+    for (int w = 0; w < len_d + 2; w++) canary[w*32+:32] = 32'h5EED_0000 + w;
+    put(BANK_W2, 32, canary, len_d + 2);
+
+    fadd_model::vector_op(opc, a, b, n, len_a, len_b, len_n, len_d, k, exp_d, exp_lt, exp_eq,
+                          exp_neg);
+
+    // Align every issue to one phase so that cycle counts compare
+    while (tb_phase) @(posedge clk);
+    issue(descriptor(
+          opc,
+          chain,
+          ctx,
+          len_a,
+          len_b,
+          len_n,
+          len_d,
+          operand(
+              0, 64, 0
+          ),
+          operand(
+              1, (opc == `LKB_OP_POW2) ? k : 128, 4
+          ),
+          operand(
+              BANK_W2, 32, 9)
+          ));
+    wait_done(cycles, got_chain);
+    wait_cycles(2);
+
+    got_d = get(BANK_W2, 32, len_d + 2);
+    sb.check({name, " no alarm"}, alarms == alarms_before);
+    sb.check({name, " done chain"}, got_chain == chain[0]);
+    if (writes) begin
+      sb.check({name, " result"}, (got_d & fadd_model::mask(len_d)) == exp_d, $sformatf(
+               "got %0h exp %0h", got_d & fadd_model::mask(len_d), exp_d));
+      sb.check({name, " words past len_d untouched"},
+               (got_d >> (32 * len_d)) == (canary >> (32 * len_d)));
+      sb.check({name, " write rows"}, write_rows - rows_before == (len_d + 1) / 2);
+      sb.check({name, " write first and last"},
+               (write_firsts - firsts_before == 1) && (write_lasts - lasts_before == 1));
+    end else begin
+      sb.check({name, " no write"}, write_rows == rows_before);
+    end
+    if (opc == `LKB_OP_CMP) sb.check({name, " flags"}, flag_lt == exp_lt && flag_eq == exp_eq);
+    if (opc == `LKB_OP_ADD || opc == `LKB_OP_SUB)
+      sb.check({name, " flag_neg"}, flag_neg == exp_neg);
+
+    // Each operand is read with its own length, once per pass that uses it
+    exp_reads = '{0, 0, 0};
+    case (opc)
+      `LKB_OP_ADD, `LKB_OP_SUB, `LKB_OP_CMP: exp_reads = '{rows_a, rows_b, 0};
+      `LKB_OP_DBL, `LKB_OP_NORM: exp_reads = '{rows_a, 1, rows_n};
+      `LKB_OP_CANON: exp_reads = '{2 * rows_a, 0, 2 * rows_n};
+      `LKB_OP_MSUB: exp_reads = '{2 * rows_a, 2 * rows_b, rows_n};
+      `LKB_OP_COPY, `LKB_OP_NINV: exp_reads = '{rows_a, 0, 0};
+      default: ;
+    endcase
+    for (int p = 0; p < 3; p++)
+      sb.check($sformatf("%s reads on port %0d", name, p),
+               reads[p] - reads_before[p] == exp_reads[p], $sformatf(
+               "got %0d exp %0d", reads[p] - reads_before[p], exp_reads[p]));
+  endtask
+
+  // Array result stream: each word is a random carry-save split
+  task automatic run_array(string name, int opc, int len_a, int len_b, int len_n, int chain,
+                           bit corrupt_low, output int cycles);
+    big_t total, exp_d, got_d, canary;
+    int words;
+    int len_d;
+    int skip;
+    int alarms_before = alarms;
+    logic [31:0] sums[$];
+    logic [32:0] carries[$];
+    bit got_chain;
+    bit carry_in;
+
+    case (opc)
+      `LKB_OP_MM: len_d = len_n + 1;
+      `LKB_OP_PROD: len_d = len_a + len_b;
+      default: len_d = len_a + len_b - 2;
+    endcase
+    skip = (opc == `LKB_OP_PRODNT) ? 2 : 0;
+    words = len_d + skip;
+
+    // For PRODNT the low two words must total all ones
+    carry_in = 0;
+    for (int w = 0; w < words; w++) begin
+      logic [32:0] c = {$urandom, $urandom} & 33'h1_FFFF_FFFF;
+      logic [31:0] s = $urandom;
+      if (w < skip) begin
+        logic [33:0] t;
+        s = 32'hFFFF_FFFF - c[31:0] - {31'd0, carry_in};
+        t = {2'b0, s} + {1'b0, c} + {33'd0, carry_in};
+        carry_in = t[32];
+        if (corrupt_low && w == 1) s = s ^ 32'h0000_0100;
+      end
+      sums.push_back(s);
+      carries.push_back(c);
+    end
+    total = '0;
+    for (int w = 0; w < words; w++)
+      total = total + (big_t'(sums[w]) << (32 * w)) + (big_t'(carries[w]) << (32 * w));
+    total = total & fadd_model::mask(words);
+    if (opc == `LKB_OP_PRODNT) exp_d = ((total + 1) >> 64) & fadd_model::mask(len_d);
+    else exp_d = total;
+
+    canary = '0;
+    for (int w = 0; w < len_d + 2; w++) canary[w*32+:32] = 32'hCA11_0000 + w;
+    put(BANK_W2, 200, canary, len_d + 2);
+
+    issue(descriptor(
+          opc,
+          chain,
+          0,
+          len_a,
+          len_b,
+          len_n,
+          len_d,
+          operand(
+              0, 0, 0
+          ),
+          operand(
+              1, 0, 4
+          ),
+          operand(
+              BANK_W2, 200, 10)
+          ));
+    // Sample after the issue edge has settled
+    #1;
+    sb.check({name, " ready low while pending"}, !ready);
+    wait_cycles(7);
+    cycles = 0;
+    for (int w = 0; w < words; w++) begin
+      // A gap now and then, as when the fix pass waits
+      if ($urandom_range(0, 3) == 0) begin
+        res_valid <= 1'b0;
+        @(posedge clk);
+      end
+      res_valid <= 1'b1;
+      res_word  <= {carries[w], sums[w]};
+      res_chain <= chain[0];
+      res_first <= (w == 0);
+      res_last  <= (w == words - 1);
+      @(posedge clk);
+    end
+    res_valid <= 1'b0;
+    res_first <= 1'b0;
+    res_last  <= 1'b0;
+    wait_done(cycles, got_chain);
+    wait_cycles(2);
+    got_d = get(BANK_W2, 200, len_d + 2);
+    if (corrupt_low) begin
+      sb.check({name, " alarm on low words"},
+               alarms > alarms_before &&
+               last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD && last_alarm[`LKB_AL_WORD] == 8'd1 &&
+               last_alarm[5:0] == 6'd10);
+    end else begin
+      sb.check({name, " no alarm"}, alarms == alarms_before);
+      sb.check({name, " result"}, (got_d & fadd_model::mask(len_d)) == exp_d, $sformatf(
+               "got %0h exp %0h", got_d & fadd_model::mask(len_d), exp_d));
+      sb.check({name, " words past len_d untouched"},
+               (got_d >> (32 * len_d)) == (canary >> (32 * len_d)));
+    end
+    sb.check({name, " done chain"}, got_chain == chain[0]);
+    sb.check({name, " ready again"}, ready);
+  endtask
+
+  int unsigned seed;
+
+  initial begin
+    int cycles;
+    int cycles_other;
+    big_t a, b, n, a_neg;
+
+    op_issue = 0;
+    op_desc = '0;
+    flush = 0;
+    res_valid = 0;
+    res_word = '0;
+    res_chain = 0;
+    res_first = 0;
+    res_last = 0;
+    for (int p = 0; p < 3; p++) reads[p] = 0;
+    side_errors  = 0;
+    phase_errors = 0;
+    for (int bk = 0; bk < `LKB_NUM_BANKS; bk++)
+    for (int r = 0; r < `LKB_BANK_ROWS; r++) mem[bk][r] = {$urandom, $urandom};
+    // Fixed seed, or +seed=N
+    if (!$value$plusargs("seed=%d", seed)) seed = 32'h1A4B_0001;
+    void'($urandom(seed));
+
+    wait_cycles(4);
+    rst_n = 1'b1;
+    wait_cycles(2);
+    sb.check("idle after reset", idle && ready);
+
+    // Plain arithmetic
+    a = random_big(5);
+    b = random_big(3);
+    run_vector("ADD", `LKB_OP_ADD, a, b, '0, 5, 3, 0, 5, 0, 0, 0, cycles);
+    a = fadd_model::mask(4);
+    b = 1;
+    run_vector("ADD carry out", `LKB_OP_ADD, a, b, '0, 4, 1, 0, 4, 0, 0, 1, cycles);
+    a = random_big(4);
+    b = random_big(4);
+    run_vector("SUB", `LKB_OP_SUB, a, b, '0, 4, 4, 0, 4, 0, 0, 0, cycles);
+    run_vector("SUB borrow", `LKB_OP_SUB, b & fadd_model::mask(2), a, '0, 2, 4, 0, 4, 0, 0, 0,
+               cycles);
+    run_vector("CMP lt", `LKB_OP_CMP, a >> 32, a, '0, 3, 4, 0, 4, 0, 0, 0, cycles);
+    run_vector("CMP eq", `LKB_OP_CMP, a, a, '0, 4, 4, 0, 4, 0, 0, 1, cycles);
+    run_vector("CMP gt", `LKB_OP_CMP, a, a >> 33, '0, 4, 3, 0, 4, 0, 0, 0, cycles);
+
+    // Modular steps with a 4-word odd modulus
+    n = random_big(4) | 1;
+    n[127] = 1'b1;
+    a = random_big(4) % n;
+    run_vector("DBL positive", `LKB_OP_DBL, a, '0, n, 5, 0, 4, 5, 0, 0, 0, cycles);
+    a_neg = (fadd_model::mask(5) + 1 - (random_big(4) % n)) & fadd_model::mask(5);
+    run_vector("DBL negative", `LKB_OP_DBL, a_neg, '0, n, 5, 0, 4, 5, 0, 0, 0, cycles_other);
+    sb.check("DBL cycles do not depend on the sign", cycles == cycles_other, $sformatf(
+             "%0d vs %0d", cycles, cycles_other));
+    $display("DBL len_n=4: %0d cycles from issue to done", last_latency);
+    run_vector("DBL odd lengths, context 1", `LKB_OP_DBL, a, '0, n & fadd_model::mask(3), 4, 0, 3,
+               4, 0, 1, 1, cycles);
+    run_vector("NORM negative", `LKB_OP_NORM, a_neg, '0, n, 5, 0, 4, 4, 0, 0, 0, cycles);
+    run_vector("NORM positive", `LKB_OP_NORM, a, '0, n, 5, 0, 4, 4, 0, 0, 0, cycles);
+    run_vector("CANON above", `LKB_OP_CANON, a + n, '0, n, 5, 0, 4, 4, 0, 0, 0, cycles);
+    run_vector("CANON below", `LKB_OP_CANON, a, '0, n, 5, 0, 4, 4, 0, 0, 0, cycles_other);
+    sb.check("CANON cycles do not depend on the value", cycles == cycles_other);
+    b = random_big(4) % n;
+    run_vector("MSUB", `LKB_OP_MSUB, a, b, n, 4, 4, 4, 4, 0, 0, 0, cycles);
+    run_vector("MSUB swapped", `LKB_OP_MSUB, b, a, n, 4, 4, 4, 4, 0, 0, 0, cycles_other);
+    sb.check("MSUB cycles do not depend on the value", cycles == cycles_other);
+
+    // Moves
+    run_vector("COPY zero-extend", `LKB_OP_COPY, random_big(3), '0, '0, 3, 0, 0, 6, 0, 0, 0,
+               cycles);
+    run_vector("CLEAR", `LKB_OP_CLEAR, '0, '0, '0, 0, 0, 0, 5, 0, 0, 0, cycles);
+    run_vector("POW2", `LKB_OP_POW2, '0, '0, '0, 0, 0, 0, 6, 133, 0, 0, cycles);
+    a = random_big(3) | 1;
+    run_vector("NINV", `LKB_OP_NINV, a, '0, '0, 3, 0, 0, 2, 0, 0, 0, cycles);
+    $display("NINV len_a=3: %0d cycles from issue to done", last_latency);
+
+    // Array results
+    run_array("MM", `LKB_OP_MM, 6, 5, 4, 0, 0, cycles);
+    run_array("PROD", `LKB_OP_PROD, 3, 4, 0, 1, 0, cycles);
+    run_array("PRODNT", `LKB_OP_PRODNT, 2, 4, 0, 0, 0, cycles);
+    run_array("PRODNT bad low words", `LKB_OP_PRODNT, 2, 4, 0, 1, 1, cycles);
+
+    // A stuck compressor carry in the main lane must raise an alarm
+    begin
+      int alarms_prior;
+      alarms_prior = alarms;
+      force dut.u_lane_main.y_word[5] = 1'b1;
+      run_vector_faulty();
+      release dut.u_lane_main.y_word[5];
+      sb.check("stuck carry raises FADD alarm",
+               alarms > alarms_prior && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD);
+    end
+
+    // So must a stuck operand word bit in one lane
+    begin
+      int alarms_prior;
+      alarms_prior = alarms;
+      force dut.u_lane_main.a_half[3] = 1'b1;
+      run_vector_faulty();
+      release dut.u_lane_main.a_half[3];
+      sb.check("stuck operand select raises FADD alarm",
+               alarms > alarms_prior && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD);
+    end
+
+    // Flush in the middle of an operation
+    begin
+      int waited;
+      waited = 0;
+      a = random_big(8);
+      issue(descriptor(
+            `LKB_OP_COPY,
+            0,
+            0,
+            8,
+            0,
+            0,
+            8,
+            operand(
+                0, 64, 0
+            ),
+            operand(
+                1, 0, 4
+            ),
+            operand(
+                BANK_W2, 32, 9)
+            ));
+      wait_cycles(6);
+      flush <= 1'b1;
+      @(posedge clk);
+      flush <= 1'b0;
+      while (!idle && waited < 100) begin
+        @(posedge clk);
+        waited++;
+      end
+      sb.check("idle within 40 cycles of flush", idle && waited <= 40, $sformatf(
+               "%0d cycles", waited));
+      run_vector("COPY after flush", `LKB_OP_COPY, random_big(4), '0, '0, 4, 0, 0, 4, 0, 0, 0,
+                 cycles);
+    end
+
+    sb.check("read phases", phase_errors == 0, $sformatf("%0d", phase_errors));
+    sb.check("N read from MD", side_errors == 0);
+    $display("%0d passed, %0d failed", sb.passed, sb.failed);
+    exit((sb.failed != 0) ? 1 : 0);
+  end
+
+  // ADD of zeros; the forced carry makes the sum wrong
+  task automatic run_vector_faulty();
+    int c;
+    bit ch;
+    put(0, 64, '0, 2);
+    put(1, 128, '0, 2);
+    issue(descriptor(
+          `LKB_OP_ADD,
+          0,
+          0,
+          2,
+          2,
+          0,
+          2,
+          operand(
+              0, 64, 0
+          ),
+          operand(
+              1, 128, 4
+          ),
+          operand(
+              BANK_W2, 32, 9)
+          ));
+    wait_done(c, ch);
+    wait_cycles(2);
+  endtask
+
+endmodule

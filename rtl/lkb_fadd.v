@@ -1,0 +1,855 @@
+// Lakebed-PKA vector unit
+
+`include "lkb_defs.vh"
+
+// lkb_fadd resolves the array's carry-save result stream into binary words and
+// runs every vector operation at one word per cycle. Two copies of the word
+// lane run side by side; the sum comes from the first and is checked against the
+// carries and predicted parity of the second, as in the carry select adder
+// scheme of "Concurrent Error Detecting and Correcting Carry Select Adders".
+module lkb_fadd (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire                 op_issue,
+    input  wire [`LKB_OP_W-1:0] op_desc,
+    output wire                 ready,
+    input  wire                 flush,
+    output wire                 idle,
+
+    output wire [               2:0] rd_req,
+    output wire [ 3*`LKB_BANK_W-1:0] rd_bank,
+    output wire [  3*`LKB_ROW_W-1:0] rd_row,
+    output wire [ 3*`LKB_SIDE_W-1:0] rd_side,
+    input  wire [               2:0] rd_valid,
+    input  wire [3*`LKB_DWORD_W-1:0] rd_data,
+
+    output wire                    wr_req,
+    output wire [ `LKB_BANK_W-1:0] wr_bank,
+    output wire [  `LKB_ROW_W-1:0] wr_row,
+    output wire [`LKB_DWORD_W-1:0] wr_data,
+    output wire [ `LKB_SIDE_W-1:0] wr_side,
+
+    input wire                  res_valid,
+    input wire [`LKB_CSW_W-1:0] res_word,
+    input wire                  res_chain,
+    input wire                  res_first,
+    input wire                  res_last,
+
+    output wire done,
+    output wire done_chain,
+    output wire flag_lt,
+    output wire flag_eq,
+    output wire flag_neg,
+
+    output wire                    alarm_valid,
+    output wire [`LKB_ALARM_W-1:0] alarm
+);
+
+  localparam W = `LKB_WORD_W;
+  localparam DW = `LKB_DWORD_W;
+  localparam LW = `LKB_LEN_W;
+  localparam RW = `LKB_ROW_W;
+  localparam SW = `LKB_SIDE_W;
+  localparam OW = `LKB_OPND_W;
+  localparam TW = LW + 1;
+
+  // Vector states
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SETUP = 3'd1;
+  localparam [2:0] ST_ALIGN = 3'd2;
+  localparam [2:0] ST_RUN = 3'd3;
+  localparam [2:0] ST_NSTEP = 3'd4;
+  localparam [2:0] ST_NWRITE = 3'd5;
+  localparam [2:0] ST_FINISH = 3'd6;
+  localparam [2:0] ST_DRAIN = 3'd7;
+
+  // Lane selects
+  localparam [1:0] P_A = 2'd0;
+  localparam [1:0] P_A2 = 2'd1;
+  localparam [1:0] P_SUM = 2'd2;
+  localparam [1:0] P_POW2 = 2'd3;
+  localparam [1:0] Q_ZERO = 2'd0;
+  localparam [1:0] Q_B = 2'd1;
+  localparam [1:0] Q_N = 2'd2;
+  localparam [1:0] Q_CARRY = 2'd3;
+  localparam [1:0] R_ZERO = 2'd0;
+  localparam [1:0] R_N = 2'd1;
+  localparam [1:0] R_C32 = 2'd2;
+
+  // Pipeline offsets: a word is processed five cycles after its row request
+  // (three of read latency, one to align A with B and N, one hold register).
+  localparam [TW-1:0] WORD_START = 9'd5;
+  localparam [TW-1:0] PASS_TAIL = 9'd5;
+  localparam [1:0] DRAIN_CYCLES = 2'd3;
+  localparam [6:0] NINV_STEPS = 7'd64;
+
+  localparam [`LKB_OPC_W-1:0] OP_MM = `LKB_OP_MM;
+  localparam [`LKB_OPC_W-1:0] OP_PROD = `LKB_OP_PROD;
+  localparam [`LKB_OPC_W-1:0] OP_PRODNT = `LKB_OP_PRODNT;
+  localparam [`LKB_OPC_W-1:0] OP_ADD = `LKB_OP_ADD;
+  localparam [`LKB_OPC_W-1:0] OP_SUB = `LKB_OP_SUB;
+  localparam [`LKB_OPC_W-1:0] OP_CMP = `LKB_OP_CMP;
+  localparam [`LKB_OPC_W-1:0] OP_DBL = `LKB_OP_DBL;
+  localparam [`LKB_OPC_W-1:0] OP_CANON = `LKB_OP_CANON;
+  localparam [`LKB_OPC_W-1:0] OP_CLEAR = `LKB_OP_CLEAR;
+  localparam [`LKB_OPC_W-1:0] OP_NINV = `LKB_OP_NINV;
+  localparam [`LKB_OPC_W-1:0] OP_MSUB = `LKB_OP_MSUB;
+  localparam [`LKB_OPC_W-1:0] OP_NORM = `LKB_OP_NORM;
+  localparam [`LKB_OPC_W-1:0] OP_POW2 = `LKB_OP_POW2;
+
+  // Descriptor fields
+  wire [`LKB_OPC_W-1:0] issue_opc = op_desc[`LKB_OP_CODE];
+  wire                  issue_array;
+  wire                  issue_vector;
+
+  assign issue_array  = (issue_opc == OP_MM) || (issue_opc == OP_PROD) || (issue_opc == OP_PRODNT);
+  assign issue_vector = (issue_opc >= OP_ADD) && (issue_opc <= OP_POW2);
+
+  // Phase bit shared by every unit
+  reg phase_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) phase_reg <= 1'b0;
+    else phase_reg <= ~phase_reg;
+  end
+
+  // Vector operation registers
+  reg  [           2:0] state_reg;
+  reg  [           2:0] state_next;
+  reg  [`LKB_OPC_W-1:0] opc_reg;
+  reg                   chain_reg;
+  reg  [`LKB_CTX_W-1:0] ctx_reg;
+  reg  [        LW-1:0] len_a_reg;
+  reg  [        LW-1:0] len_b_reg;
+  reg  [        LW-1:0] len_n_reg;
+  reg  [        LW-1:0] len_d_reg;
+  reg  [        OW-1:0] src_a_reg;
+  reg  [        OW-1:0] src_b_reg;
+  reg  [        OW-1:0] dst_reg;
+  reg                   pass_reg;
+  reg                   pass_next;
+  reg  [        TW-1:0] t_reg;
+  reg  [        TW-1:0] t_next;
+  reg  [           1:0] drain_reg;
+  reg  [           1:0] drain_next;
+  reg  [           6:0] nstep_reg;
+  reg  [           6:0] nstep_next;
+
+  // Pass configuration, set in ST_SETUP
+  reg  [        LW-1:0] cfg_len_a_reg;
+  reg  [        LW-1:0] cfg_len_b_reg;
+  reg  [        LW-1:0] cfg_len_n_reg;
+  reg  [        LW-1:0] cfg_words_reg;
+  reg  [        LW-1:0] cfg_flag_word_reg;
+  reg                   cfg_peek_reg;
+  reg                   cfg_write_reg;
+  reg                   cfg_final_reg;
+  reg  [        LW-1:0] setup_len_a;
+  reg  [        LW-1:0] setup_len_b;
+  reg  [        LW-1:0] setup_len_n;
+  reg  [        LW-1:0] setup_words;
+  reg  [        LW-1:0] setup_flag_word;
+  reg                   setup_peek;
+  reg                   setup_write;
+  reg                   setup_final;
+
+  // Results of a first pass and of the sign read
+  reg                   sign_reg;
+  reg                   sign_next;
+  reg                   ge_reg;
+  reg                   ge_next;
+  reg                   borrow_reg;
+  reg                   borrow_next;
+  reg                   carry_flag_reg;
+  reg                   carry_flag_next;
+  reg                   eq_acc_reg;
+  reg                   eq_acc_next;
+  reg                   flag_lt_reg;
+  reg                   flag_lt_next;
+  reg                   flag_eq_reg;
+  reg                   flag_eq_next;
+  reg                   flag_neg_reg;
+  reg                   flag_neg_next;
+  reg  [         W-1:0] ninv_lo_reg;
+  reg  [         W-1:0] ninv_lo_next;
+  reg  [         W-1:0] ninv_hi_reg;
+  reg  [         W-1:0] ninv_hi_next;
+
+  // Operand rows with a parity bit per word
+  reg  [        DW-1:0] a_hold_reg;
+  reg  [           1:0] a_hold_par_reg;
+  reg  [        DW-1:0] a_row_reg;
+  reg  [           1:0] a_row_par_reg;
+  reg  [        DW-1:0] b_row_reg;
+  reg  [           1:0] b_row_par_reg;
+  reg  [        DW-1:0] n_row_reg;
+  reg  [           1:0] n_row_par_reg;
+
+  // Pending array results, one per chain
+  reg  [           1:0] pend_valid_reg;
+  reg  [           1:0] pend_valid_next;
+  reg  [`LKB_OPC_W-1:0] pend_opc_reg                  [0:1];
+  reg  [        LW-1:0] pend_len_d_reg                [0:1];
+  reg  [        OW-1:0] pend_dst_reg                  [0:1];
+  reg  [        LW-1:0] arr_word_reg;
+  reg  [        LW-1:0] arr_word_next;
+
+  wire [        DW-1:0] rd_data_a = rd_data[0*DW+:DW];
+  wire [        DW-1:0] rd_data_b = rd_data[1*DW+:DW];
+  wire [        DW-1:0] rd_data_n = rd_data[2*DW+:DW];
+
+  // Row of an operand's first word. Slots start on even words, so bit 0 of the
+  // address is always zero and is dropped here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic [RW-1:0] row_of;
+    input [OW-1:0] operand;
+    reg [`LKB_ADDR_W-1:0] addr;
+    begin
+      addr   = operand[`LKB_OPND_ADDR];
+      row_of = addr[`LKB_ADDR_W-1:1];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Setup of a pass
+  function automatic [LW-1:0] max_len;
+    input [LW-1:0] x;
+    input [LW-1:0] y;
+    begin
+      max_len = (x > y) ? x : y;
+    end
+  endfunction
+
+  always @(*) begin
+    setup_len_a = len_a_reg;
+    setup_len_b = {LW{1'b0}};
+    setup_len_n = {LW{1'b0}};
+    setup_peek  = 1'b0;
+    setup_write = 1'b1;
+    setup_final = 1'b1;
+    case (opc_reg)
+      OP_ADD, OP_SUB: setup_len_b = len_b_reg;
+      OP_CMP: begin
+        setup_len_b = len_b_reg;
+        setup_write = 1'b0;
+      end
+      OP_DBL, OP_NORM: begin
+        setup_len_n = len_n_reg;
+        setup_peek  = 1'b1;
+      end
+      OP_CANON: begin
+        setup_len_n = len_n_reg;
+        setup_write = pass_reg;
+        setup_final = pass_reg;
+      end
+      OP_MSUB: begin
+        setup_len_b = len_b_reg;
+        setup_len_n = pass_reg ? len_n_reg : {LW{1'b0}};
+        setup_write = pass_reg;
+        setup_final = pass_reg;
+      end
+      OP_CLEAR, OP_POW2: setup_len_a = {LW{1'b0}};
+      OP_NINV: begin
+        setup_write = 1'b0;
+        setup_final = 1'b0;
+      end
+      default: ;
+    endcase
+    setup_words = max_len(max_len(setup_len_a, setup_len_b),
+                          max_len(setup_len_n, setup_write ? len_d_reg : {LW{1'b0}}));
+    if ((opc_reg == OP_ADD) || (opc_reg == OP_SUB)) setup_flag_word = len_d_reg - 1'b1;
+    else setup_flag_word = setup_words - 1'b1;
+  end
+
+  // Word position in the pass
+  // Word position in the pass, registered a cycle ahead to keep the lane path
+  // short
+  reg  [LW-1:0] vec_word;
+  reg           vec_step;
+  reg           a_in;
+  reg           b_in;
+  reg           n_in;
+  wire          vec_mode;
+
+  assign vec_mode = (state_reg == ST_RUN);
+
+  // Read requests: A rows on phase 0, B and N rows on phase 1
+  wire [         LW-1:0] row_index = t_reg[LW:1];
+  wire [         LW-1:0] rows_a = (cfg_len_a_reg + 1'b1) >> 1;
+  wire [         LW-1:0] rows_b = (cfg_len_b_reg + 1'b1) >> 1;
+  wire [         LW-1:0] rows_n = (cfg_len_n_reg + 1'b1) >> 1;
+  wire                   req_a;
+  wire                   req_b;
+  wire                   req_n;
+  wire                   req_peek;
+  wire [`LKB_SLOT_W-1:0] n_slot;
+
+  assign req_a = vec_mode && !t_reg[0] && (row_index < rows_a);
+  assign req_b = vec_mode && t_reg[0] && (row_index < rows_b);
+  assign req_n = vec_mode && t_reg[0] && (row_index < rows_n);
+  assign req_peek = vec_mode && cfg_peek_reg && (t_reg == 9'd1);
+  assign n_slot = `LKB_SLOT_MOD + ({4'd0, ctx_reg} << 1) + {4'd0, ctx_reg};
+
+  function automatic [SW-1:0] read_side;
+    input chain;
+    input [`LKB_SLOT_W-1:0] slot;
+    input [LW-1:0] row;
+    input [LW-1:0] len;
+    reg last;
+    begin
+      last = (row == ((len - 1'b1) >> 1));
+      read_side = {chain, slot, row == {LW{1'b0}}, last, last && len[0] ? 2'b01 : 2'b11};
+    end
+  endfunction
+
+  wire [LW-1:0] len_a_last = len_a_reg - 1'b1;
+
+  assign rd_req = {req_n, req_b || req_peek, req_a};
+  assign rd_bank = {
+    `LKB_BANK_MD,
+    req_peek ? src_a_reg[`LKB_OPND_BANK] : src_b_reg[`LKB_OPND_BANK],
+    src_a_reg[`LKB_OPND_BANK]
+  };
+  wire [RW-1:0] row_a = row_of(src_a_reg);
+  wire [RW-1:0] row_b = row_of(src_b_reg);
+  wire [RW-1:0] row_n = {ctx_reg, 9'd0};
+  wire [RW-1:0] row_offset = {{(RW - LW) {1'b0}}, row_index};
+  wire [RW-1:0] peek_offset = {{(RW - LW + 1) {1'b0}}, len_a_last[LW-1:1]};
+
+  assign rd_row = {
+    row_n + row_offset, req_peek ? row_a + peek_offset : row_b + row_offset, row_a + row_offset
+  };
+  assign rd_side = {
+    read_side(chain_reg, n_slot, row_index, cfg_len_n_reg),
+    req_peek ? {chain_reg, src_a_reg[`LKB_OPND_SLOT], 4'b0000} : read_side(
+        chain_reg, src_b_reg[`LKB_OPND_SLOT], row_index, cfg_len_b_reg
+    ),
+    read_side(chain_reg, src_a_reg[`LKB_OPND_SLOT], row_index, cfg_len_a_reg)
+  };
+
+  // Operand rows: A is held one extra cycle to line up with B and N
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      a_hold_reg <= {DW{1'b0}};
+      a_hold_par_reg <= 2'b00;
+      a_row_reg <= {DW{1'b0}};
+      a_row_par_reg <= 2'b00;
+      b_row_reg <= {DW{1'b0}};
+      b_row_par_reg <= 2'b00;
+      n_row_reg <= {DW{1'b0}};
+      n_row_par_reg <= 2'b00;
+    end else begin
+      if (rd_valid[0]) begin
+        a_hold_reg <= rd_data_a;
+        a_hold_par_reg <= {^rd_data_a[DW-1:W], ^rd_data_a[W-1:0]};
+      end
+      a_row_reg <= a_hold_reg;
+      a_row_par_reg <= a_hold_par_reg;
+      if (rd_valid[1]) begin
+        b_row_reg <= rd_data_b;
+        b_row_par_reg <= {^rd_data_b[DW-1:W], ^rd_data_b[W-1:0]};
+      end
+      if (rd_valid[2]) begin
+        n_row_reg <= rd_data_n;
+        n_row_par_reg <= {^rd_data_n[DW-1:W], ^rd_data_n[W-1:0]};
+      end
+    end
+  end
+
+  // Operand words, zero or sign extended past their own length
+  wire                   sign_ext = (opc_reg == OP_DBL) || (opc_reg == OP_NORM);
+  wire [          W-1:0] a_word;
+  wire [          W-1:0] a_word_check;
+  wire [`LKB_ADDR_W-1:0] pow2_exp = src_b_reg[`LKB_OPND_ADDR];
+  wire [          W-1:0] pow2_word;
+
+  assign pow2_word = (vec_word == {1'b0, pow2_exp[`LKB_ADDR_W-1:5]}) ?
+                     ({{(W - 1) {1'b0}}, 1'b1} << pow2_exp[4:0]) : {W{1'b0}};
+
+  // Held rows must still match the parity taken when they arrived
+  wire par_error_vec;
+
+  assign par_error_vec = vec_step && (
+      (^a_row_reg[W-1:0] != a_row_par_reg[0]) || (^a_row_reg[DW-1:W] != a_row_par_reg[1]) ||
+      (^b_row_reg[W-1:0] != b_row_par_reg[0]) || (^b_row_reg[DW-1:W] != b_row_par_reg[1]) ||
+      (^n_row_reg[W-1:0] != n_row_par_reg[0]) || (^n_row_reg[DW-1:W] != n_row_par_reg[1]));
+
+  // The sign taken from the top word ahead of the pass must match the stream
+  wire sign_error_vec;
+
+  assign sign_error_vec = vec_step && sign_ext && (len_a_reg != {LW{1'b0}}) &&
+                          (vec_word == len_a_last) && (a_word[W-1] != sign_reg);
+
+  // Lane control
+  reg [1:0] vec_p_sel;
+  reg [1:0] vec_q_sel;
+  reg       vec_q_inv;
+  reg [1:0] vec_r_sel;
+  reg       vec_cin;
+
+  always @(*) begin
+    vec_p_sel = P_A;
+    vec_q_sel = Q_ZERO;
+    vec_q_inv = 1'b0;
+    vec_r_sel = R_ZERO;
+    vec_cin   = 1'b0;
+    case (opc_reg)
+      OP_ADD:  vec_q_sel = Q_B;
+      OP_SUB, OP_CMP: begin
+        vec_q_sel = Q_B;
+        vec_q_inv = 1'b1;
+        vec_cin   = 1'b1;
+      end
+      OP_DBL: begin
+        vec_p_sel = P_A2;
+        vec_q_sel = Q_N;
+        vec_q_inv = ~sign_reg;
+        vec_cin   = ~sign_reg;
+      end
+      OP_NORM: vec_q_sel = sign_reg ? Q_N : Q_ZERO;
+      OP_CANON: begin
+        vec_q_sel = (!pass_reg || ge_reg) ? Q_N : Q_ZERO;
+        vec_q_inv = !pass_reg || ge_reg;
+        vec_cin   = !pass_reg || ge_reg;
+      end
+      OP_MSUB: begin
+        vec_q_sel = Q_B;
+        vec_q_inv = 1'b1;
+        vec_cin   = 1'b1;
+        vec_r_sel = (pass_reg && borrow_reg) ? R_N : R_ZERO;
+      end
+      OP_POW2: vec_p_sel = P_POW2;
+      default: ;
+    endcase
+  end
+
+  // Array stream
+  wire                  arr_step;
+  wire                  arr_clash;
+  wire [        LW-1:0] arr_word = res_first ? {LW{1'b0}} : arr_word_reg;
+  wire [`LKB_OPC_W-1:0] arr_opc = pend_opc_reg[res_chain];
+  wire                  arr_nt = (arr_opc == OP_PRODNT);
+
+  assign arr_step  = res_valid && pend_valid_reg[res_chain] && (state_reg == ST_IDLE);
+  assign arr_clash = res_valid && pend_valid_reg[res_chain] && (state_reg != ST_IDLE);
+
+  // Lanes
+  wire         lane_step = vec_step || arr_step;
+  wire         lane_first = vec_mode ? (vec_word == {LW{1'b0}}) : res_first;
+  wire [  1:0] lane_p_sel = vec_mode ? vec_p_sel : P_SUM;
+  wire [  1:0] lane_q_sel = vec_mode ? vec_q_sel : Q_CARRY;
+  wire         lane_q_inv = vec_mode ? vec_q_inv : 1'b0;
+  wire [  1:0] lane_r_sel = vec_mode ? vec_r_sel : R_C32;
+  wire         lane_cin = vec_mode ? vec_cin : arr_nt;
+  wire [W-1:0] sum_main;
+  wire [  W:0] carries_main;
+  wire         y_top_main;
+  wire         parity_main;
+  wire [W-1:0] sum_check;
+  wire [  W:0] carries_check;
+  wire         y_top_check;
+  wire         parity_check;
+
+  lkb_fadd_lane u_lane_main (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .step       (lane_step),
+      .first      (lane_first),
+      .a_row      (a_row_reg),
+      .b_row      (b_row_reg),
+      .n_row      (n_row_reg),
+      .word_odd   (vec_word[0]),
+      .a_valid    (a_in),
+      .b_valid    (b_in),
+      .n_valid    (n_in),
+      .a_fill     (sign_ext & sign_reg),
+      .a_word     (a_word),
+      .pow2_word  (pow2_word),
+      .cs_word    (res_word),
+      .p_sel      (lane_p_sel),
+      .q_sel      (lane_q_sel),
+      .q_inv      (lane_q_inv),
+      .r_sel      (lane_r_sel),
+      .cin_first  (lane_cin),
+      .sum        (sum_main),
+      .carries    (carries_main),
+      .y_top      (y_top_main),
+      .pred_parity(parity_main)
+  );
+
+  lkb_fadd_lane u_lane_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .step       (lane_step),
+      .first      (lane_first),
+      .a_row      (a_row_reg),
+      .b_row      (b_row_reg),
+      .n_row      (n_row_reg),
+      .word_odd   (vec_word[0]),
+      .a_valid    (a_in),
+      .b_valid    (b_in),
+      .n_valid    (n_in),
+      .a_fill     (sign_ext & sign_reg),
+      .a_word     (a_word_check),
+      .pow2_word  (pow2_word),
+      .cs_word    (res_word),
+      .p_sel      (lane_p_sel),
+      .q_sel      (lane_q_sel),
+      .q_inv      (lane_q_inv),
+      .r_sel      (lane_r_sel),
+      .cin_first  (lane_cin),
+      .sum        (sum_check),
+      .carries    (carries_check),
+      .y_top      (y_top_check),
+      .pred_parity(parity_check)
+  );
+
+  // Stage values handed to the check stage
+  wire [LW-1:0] arr_expect;
+  wire [LW-1:0] arr_skip = arr_nt ? 8'd2 : 8'd0;
+  wire          arr_count_error;
+  wire          vec_final;
+  wire          stage_write;
+
+  assign arr_expect = pend_len_d_reg[res_chain] + arr_skip;
+  assign arr_count_error = res_last ? (arr_word != arr_expect - 1'b1) :
+                                      (arr_word >= arr_expect - 1'b1);
+  assign vec_final = cfg_final_reg && (vec_word == cfg_words_reg - 1'b1);
+  assign stage_write = vec_mode ? (cfg_write_reg && (vec_word < len_d_reg)) :
+                                  (arr_word >= arr_skip) &&
+                                  (arr_word - arr_skip < pend_len_d_reg[res_chain]);
+
+  wire [`LKB_DWORD_W-1:0] ninv_main;
+  wire [`LKB_DWORD_W-1:0] ninv_check;
+  wire                    ninv_error;
+  wire                    out_busy;
+  wire                    done_arr;
+
+  lkb_fadd_out u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .step(lane_step),
+      .arr_mode(!vec_mode),
+      .chain(vec_mode ? chain_reg : res_chain),
+      .word(vec_mode ? vec_word : arr_word),
+      .extra_error  (vec_mode ? (par_error_vec || sign_error_vec || (a_word != a_word_check)) :
+                                arr_count_error),
+      .write_en(stage_write),
+      .windex(vec_mode ? vec_word : arr_word - arr_skip),
+      .zero_check(!vec_mode && (arr_word < arr_skip)),
+      .final_word(vec_mode ? vec_final : res_last),
+      .sum_main(sum_main),
+      .sum_check(sum_check),
+      .carries_main(carries_main),
+      .carries_check(carries_check),
+      .y_top_main(y_top_main),
+      .y_top_check(y_top_check),
+      .parity_main(parity_main),
+      .parity_check(parity_check),
+      .vec_chain(chain_reg),
+      .vec_len_d(len_d_reg),
+      .vec_dst_bank(dst_reg[`LKB_OPND_BANK]),
+      .vec_dst_row(row_of(dst_reg)),
+      .vec_dst_slot(dst_reg[`LKB_OPND_SLOT]),
+      .pend_len_d({pend_len_d_reg[1], pend_len_d_reg[0]}),
+      .pend_dst_bank({pend_dst_reg[1][`LKB_OPND_BANK], pend_dst_reg[0][`LKB_OPND_BANK]}),
+      .pend_dst_row({row_of(pend_dst_reg[1]), row_of(pend_dst_reg[0])}),
+      .pend_dst_slot({pend_dst_reg[1][`LKB_OPND_SLOT], pend_dst_reg[0][`LKB_OPND_SLOT]}),
+      .ninv_write(state_reg == ST_NWRITE),
+      .ninv_value(ninv_main),
+      .ninv_error(ninv_error),
+      .ninv_step(nstep_reg),
+      .clash(arr_clash),
+      .clash_chain(res_chain),
+      .clash_word(arr_word),
+      .wr_req(wr_req),
+      .wr_bank(wr_bank),
+      .wr_row(wr_row),
+      .wr_data(wr_data),
+      .wr_side(wr_side),
+      .done(done),
+      .done_chain(done_chain),
+      .done_arr(done_arr),
+      .busy(out_busy),
+      .alarm_valid(alarm_valid),
+      .alarm(alarm)
+  );
+
+  // N' engines, compared bit by bit
+  wire ninv_load = vec_mode && (opc_reg == OP_NINV) && (t_reg == {1'b0, cfg_words_reg} + PASS_TAIL);
+  wire ninv_step = (state_reg == ST_NSTEP);
+  wire ninv_bit_main;
+  wire ninv_bit_check;
+
+  lkb_fadd_ninv u_ninv_main (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .load   (ninv_load),
+      .a_value({ninv_hi_reg, ninv_lo_reg}),
+      .step   (ninv_step),
+      .bit_out(ninv_bit_main),
+      .x_value(ninv_main)
+  );
+
+  lkb_fadd_ninv u_ninv_check (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .load   (ninv_load),
+      .a_value({ninv_hi_reg, ninv_lo_reg}),
+      .step   (ninv_step),
+      .bit_out(ninv_bit_check),
+      .x_value(ninv_check)
+  );
+
+  assign ninv_error = (ninv_step && (ninv_bit_main != ninv_bit_check)) ||
+                    ((state_reg == ST_NWRITE) && (ninv_main != ninv_check));
+
+  // Control
+  wire pass_end = vec_mode && (t_reg == {1'b0, cfg_words_reg} + PASS_TAIL);
+  wire two_pass = (opc_reg == OP_CANON) || (opc_reg == OP_MSUB);
+
+  always @(*) begin
+    state_next = state_reg;
+    pass_next = pass_reg;
+    t_next = t_reg;
+    drain_next = drain_reg;
+    nstep_next = nstep_reg;
+    case (state_reg)
+      ST_IDLE: begin
+        if (op_issue && issue_vector) begin
+          state_next = ST_SETUP;
+          pass_next  = 1'b0;
+        end
+      end
+      ST_SETUP: begin
+        t_next = {TW{1'b0}};
+        state_next = phase_reg ? ST_RUN : ST_ALIGN;
+      end
+      ST_ALIGN:  state_next = ST_RUN;
+      ST_RUN: begin
+        t_next = t_reg + 1'b1;
+        if (pass_end) begin
+          if (two_pass && !pass_reg) begin
+            pass_next  = 1'b1;
+            state_next = ST_SETUP;
+          end else if (opc_reg == OP_NINV) begin
+            nstep_next = 7'd0;
+            state_next = ST_NSTEP;
+          end else begin
+            state_next = ST_FINISH;
+          end
+        end
+      end
+      ST_NSTEP: begin
+        nstep_next = nstep_reg + 1'b1;
+        if (nstep_reg == NINV_STEPS - 1'b1) state_next = ST_NWRITE;
+      end
+      ST_NWRITE: state_next = ST_FINISH;
+      ST_FINISH: if (done) state_next = ST_IDLE;
+      default: begin
+        drain_next = drain_reg - 1'b1;
+        if (drain_reg == 2'd0) state_next = ST_IDLE;
+      end
+    endcase
+    if (flush) begin
+      state_next = ST_DRAIN;
+      drain_next = DRAIN_CYCLES;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= ST_IDLE;
+      pass_reg <= 1'b0;
+      t_reg <= {TW{1'b0}};
+      drain_reg <= 2'd0;
+      nstep_reg <= 7'd0;
+    end else begin
+      state_reg <= state_next;
+      pass_reg <= pass_next;
+      t_reg <= t_next;
+      drain_reg <= drain_next;
+      nstep_reg <= nstep_next;
+    end
+  end
+
+  // Word position of the next cycle
+  wire [LW-1:0] next_word = t_next[LW-1:0] - WORD_START[LW-1:0];
+  wire          next_step;
+
+  assign next_step = (state_next == ST_RUN) && (t_next >= WORD_START) &&
+                     (t_next < ({1'b0, cfg_words_reg} + WORD_START));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vec_word <= {LW{1'b0}};
+      vec_step <= 1'b0;
+      a_in <= 1'b0;
+      b_in <= 1'b0;
+      n_in <= 1'b0;
+    end else begin
+      vec_word <= next_word;
+      vec_step <= next_step;
+      a_in <= next_word < cfg_len_a_reg;
+      b_in <= next_word < cfg_len_b_reg;
+      n_in <= next_word < cfg_len_n_reg;
+    end
+  end
+
+  // Descriptor of the running vector operation
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      opc_reg   <= `LKB_OP_NOP;
+      chain_reg <= 1'b0;
+      ctx_reg   <= {`LKB_CTX_W{1'b0}};
+      len_a_reg <= {LW{1'b0}};
+      len_b_reg <= {LW{1'b0}};
+      len_n_reg <= {LW{1'b0}};
+      len_d_reg <= {LW{1'b0}};
+      src_a_reg <= {OW{1'b0}};
+      src_b_reg <= {OW{1'b0}};
+      dst_reg   <= {OW{1'b0}};
+    end else if ((state_reg == ST_IDLE) && op_issue && issue_vector && !flush) begin
+      opc_reg   <= issue_opc;
+      chain_reg <= op_desc[`LKB_OP_CHAIN];
+      ctx_reg   <= op_desc[`LKB_OP_CTX];
+      len_a_reg <= op_desc[`LKB_OP_LEN_A];
+      len_b_reg <= op_desc[`LKB_OP_LEN_B];
+      len_n_reg <= op_desc[`LKB_OP_LEN_N];
+      len_d_reg <= op_desc[`LKB_OP_LEN_D];
+      src_a_reg <= op_desc[`LKB_OP_SRC_A];
+      src_b_reg <= op_desc[`LKB_OP_SRC_B];
+      dst_reg   <= op_desc[`LKB_OP_DST];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_len_a_reg <= {LW{1'b0}};
+      cfg_len_b_reg <= {LW{1'b0}};
+      cfg_len_n_reg <= {LW{1'b0}};
+      cfg_words_reg <= {LW{1'b0}};
+      cfg_flag_word_reg <= {LW{1'b0}};
+      cfg_peek_reg <= 1'b0;
+      cfg_write_reg <= 1'b0;
+      cfg_final_reg <= 1'b0;
+    end else if (state_reg == ST_SETUP) begin
+      cfg_len_a_reg <= setup_len_a;
+      cfg_len_b_reg <= setup_len_b;
+      cfg_len_n_reg <= setup_len_n;
+      cfg_words_reg <= setup_words;
+      cfg_flag_word_reg <= setup_flag_word;
+      cfg_peek_reg <= setup_peek;
+      cfg_write_reg <= setup_write;
+      cfg_final_reg <= setup_final;
+    end
+  end
+
+  // Sign, pass results and flags
+  always @(*) begin
+    sign_next = sign_reg;
+    ge_next = ge_reg;
+    borrow_next = borrow_reg;
+    carry_flag_next = carry_flag_reg;
+    eq_acc_next = eq_acc_reg;
+    flag_lt_next = flag_lt_reg;
+    flag_eq_next = flag_eq_reg;
+    flag_neg_next = flag_neg_reg;
+    ninv_lo_next = ninv_lo_reg;
+    ninv_hi_next = ninv_hi_reg;
+    if ((state_reg == ST_SETUP) && !pass_reg) begin
+      sign_next = 1'b0;
+      ninv_lo_next = {W{1'b0}};
+      ninv_hi_next = {W{1'b0}};
+    end
+    if (vec_mode && cfg_peek_reg && rd_valid[1])
+      sign_next = len_a_last[0] ? rd_data_b[DW-1] : rd_data_b[W-1];
+    if (vec_step) begin
+      eq_acc_next = (sum_main == {W{1'b0}}) && (lane_first || eq_acc_reg);
+      // The word's carry out leaves either from the adder or from the top
+      // compressor bit; with two operands at most one of them is set
+      if (vec_word == cfg_flag_word_reg) carry_flag_next = carries_main[W] | y_top_main;
+      if ((opc_reg == OP_NINV) && (vec_word == 8'd0)) ninv_lo_next = a_word;
+      if ((opc_reg == OP_NINV) && (vec_word == 8'd1)) ninv_hi_next = a_word;
+    end
+    if (pass_end) begin
+      case (opc_reg)
+        OP_ADD:   flag_neg_next = carry_flag_reg;
+        OP_SUB:   flag_neg_next = ~carry_flag_reg;
+        OP_CMP: begin
+          flag_lt_next = ~carry_flag_reg;
+          flag_eq_next = eq_acc_reg;
+        end
+        OP_CANON: if (!pass_reg) ge_next = carry_flag_reg;
+        OP_MSUB:  if (!pass_reg) borrow_next = ~carry_flag_reg;
+        default:  ;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sign_reg <= 1'b0;
+      ge_reg <= 1'b0;
+      borrow_reg <= 1'b0;
+      carry_flag_reg <= 1'b0;
+      eq_acc_reg <= 1'b0;
+      flag_lt_reg <= 1'b0;
+      flag_eq_reg <= 1'b0;
+      flag_neg_reg <= 1'b0;
+      ninv_lo_reg <= {W{1'b0}};
+      ninv_hi_reg <= {W{1'b0}};
+    end else begin
+      sign_reg <= sign_next;
+      ge_reg <= ge_next;
+      borrow_reg <= borrow_next;
+      carry_flag_reg <= carry_flag_next;
+      eq_acc_reg <= eq_acc_next;
+      flag_lt_reg <= flag_lt_next;
+      flag_eq_reg <= flag_eq_next;
+      flag_neg_reg <= flag_neg_next;
+      ninv_lo_reg <= ninv_lo_next;
+      ninv_hi_reg <= ninv_hi_next;
+    end
+  end
+
+  assign flag_lt  = flag_lt_reg;
+  assign flag_eq  = flag_eq_reg;
+  assign flag_neg = flag_neg_reg;
+
+  // Pending array results
+  always @(*) begin
+    pend_valid_next = pend_valid_reg;
+    arr_word_next   = arr_word_reg;
+    if (arr_step) arr_word_next = arr_word + 1'b1;
+    if (done && done_arr) pend_valid_next[done_chain] = 1'b0;
+    if (op_issue && issue_array) pend_valid_next[op_desc[`LKB_OP_CHAIN]] = 1'b1;
+    if (flush) pend_valid_next = 2'b00;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid_reg <= 2'b00;
+      arr_word_reg   <= {LW{1'b0}};
+    end else begin
+      pend_valid_reg <= pend_valid_next;
+      arr_word_reg   <= arr_word_next;
+    end
+  end
+
+  // Descriptor fields of a pending result need no reset: they are only read
+  // while their valid bit is set.
+  always @(posedge clk) begin
+    if (op_issue && issue_array && !flush) begin
+      pend_opc_reg[op_desc[`LKB_OP_CHAIN]]   <= issue_opc;
+      pend_len_d_reg[op_desc[`LKB_OP_CHAIN]] <= op_desc[`LKB_OP_LEN_D];
+      pend_dst_reg[op_desc[`LKB_OP_CHAIN]]   <= op_desc[`LKB_OP_DST];
+    end
+  end
+
+  assign ready = (state_reg == ST_IDLE) && (pend_valid_reg == 2'b00);
+  assign idle  = (state_reg == ST_IDLE) && (pend_valid_reg == 2'b00) && !out_busy;
+
+endmodule
