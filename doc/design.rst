@@ -173,7 +173,8 @@ read as 0), so a stream must read exactly the words that were written: every
 slot is read with the length it was written with. A stream of a slot whose tag
 is not valid raises ``RES_TAG``, except on HB, whose inputs are written by the
 host. The output region of the running job in HB is slot 63, and its tag is
-set when the engine writes the result there.
+set when the engine writes the result there. HB has that one tag, so every
+read of the job's key and input words comes before the result is written.
 
 =========  =====================================================================
 Slots      Use
@@ -226,9 +227,13 @@ NINV      D = -A^(-1) mod 2^64 from the low two words of A (odd); len_d = 2.
 
 Operands are read with their own lengths and zero-extended inside the
 operation. Every operation takes a fixed number of cycles for its lengths,
-whatever the values. lkb_fadd's vector operations run at one word per cycle;
-DBL takes at most ``len_n + 4`` cycles, and operations that need the sign of a
-whole subtraction before writing (CANON, MSUB) make two passes.
+whatever the values. lkb_fadd's vector operations run at one word per cycle.
+DBL is one pass of ``len_n + 1`` words, and with the read latency, the phase
+alignment and the last write it takes ``len_n + 11`` cycles from issue to
+``done``. Operations that need the sign of a whole subtraction before writing
+(CANON, MSUB) make two passes. An array operation is never issued while a
+vector operation runs, and the result streams of the two chains never
+interleave.
 
 End, commit and retry
 ~~~~~~~~~~~~~~~~~~~~~
