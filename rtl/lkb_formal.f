@@ -1,0 +1,35 @@
+// Lakebed-PKA formal build
++define+LKB_NUM_PE=2
++define+LKB_MAX_WORDS=2
+rtl/models/fakeram7_2048x39.v
+rtl/lkb_axi_window.v
+rtl/lkb_axil_slave.v
+rtl/lkb_bank.v
+rtl/lkb_elog.v
+rtl/lkb_fadd.v
+rtl/lkb_fadd_lane.v
+rtl/lkb_fadd_ninv.v
+rtl/lkb_fadd_out.v
+rtl/lkb_fifo.v
+rtl/lkb_fmgr.v
+rtl/lkb_mmarray.v
+rtl/lkb_mmcsa.v
+rtl/lkb_mmpe.v
+rtl/lkb_opmem.v
+rtl/lkb_ram_2048x39.v
+rtl/lkb_regs.v
+rtl/lkb_res_add.v
+rtl/lkb_res_check.v
+rtl/lkb_res_secded_dec.v
+rtl/lkb_res_secded_enc.v
+rtl/lkb_res_stream.v
+rtl/lkb_res_tags.v
+rtl/lkb_resid.v
+rtl/lkb_secded_dec.v
+rtl/lkb_secded_enc.v
+rtl/lkb_seq.v
+rtl/lkb_seq_desc.v
+rtl/lkb_seq_len.v
+rtl/lkb_seq_ucode.v
+rtl/lkb_sweep.v
+rtl/lkb_top.v

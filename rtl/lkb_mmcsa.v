@@ -1,0 +1,118 @@
+// Carry-save tree of 3:2 layers with predicted parity on every layer
+
+`include "lkb_defs.vh"
+
+module lkb_mmcsa #(
+    parameter NUM_IN = 6,
+    parameter WIDTH  = 38
+) (
+    input  wire [NUM_IN*WIDTH-1:0] ops,
+    input  wire [      NUM_IN-1:0] ops_par,
+    output wire [       WIDTH-1:0] sum,
+    output wire [       WIDTH-1:0] carry,
+    output wire                    sum_par,
+    output wire                    carry_par,
+    output wire                    error
+);
+
+  // Operand count after a given number of layers
+  function integer count_at;
+    input integer n;
+    input integer layer;
+    integer k;
+    integer c;
+    begin
+      c = n;
+      for (k = 0; k < layer; k = k + 1) begin
+        if (c > 2) c = 2 * (c / 3) + (c % 3);
+      end
+      count_at = c;
+    end
+  endfunction
+
+  function integer layers_for;
+    input integer n;
+    integer c;
+    integer l;
+    begin
+      c = n;
+      l = 0;
+      while (c > 2) begin
+        c = 2 * (c / 3) + (c % 3);
+        l = l + 1;
+      end
+      layers_for = l;
+    end
+  endfunction
+
+  localparam LAYERS = layers_for(NUM_IN);
+
+  wire [NUM_IN*WIDTH-1:0] level    [0:LAYERS];
+  wire [      NUM_IN-1:0] level_par[0:LAYERS];
+  wire [      NUM_IN-1:0] level_err[0:LAYERS];
+
+  assign level[0]     = ops;
+  assign level_par[0] = ops_par;
+  assign level_err[0] = {NUM_IN{1'b0}};
+
+  genvar l;
+  genvar g;
+  generate
+    for (l = 0; l < LAYERS; l = l + 1) begin : g_layer
+      localparam N_IN = count_at(NUM_IN, l);
+      localparam GROUPS = N_IN / 3;
+      localparam REST = N_IN % 3;
+
+      for (g = 0; g < GROUPS; g = g + 1) begin : g_fa
+        wire [WIDTH-1:0] x = level[l][(3*g)*WIDTH+:WIDTH];
+        wire [WIDTH-1:0] y = level[l][(3*g+1)*WIDTH+:WIDTH];
+        wire [WIDTH-1:0] z = level[l][(3*g+2)*WIDTH+:WIDTH];
+        wire [WIDTH-1:0] s = x ^ y ^ z;
+        wire [WIDTH-1:0] majority = (x & y) | (x & z) | (y & z);
+
+        // Equivalence tester on its own gates, so a fault in the adder cells cannot hide in it
+        wire [WIDTH-1:0] eqt = (x | y | z) & ~(x & y & z);
+
+        wire s_par_pred = level_par[l][3*g] ^ level_par[l][3*g+1] ^ level_par[l][3*g+2];
+        wire c_par_pred = s_par_pred ^ (^eqt);
+
+        // The top carry bit is zero whenever the tree total fits in WIDTH bits
+        assign level[l+1][(2*g)*WIDTH+:WIDTH] = s;
+        assign level[l+1][(2*g+1)*WIDTH+:WIDTH] = {majority[WIDTH-2:0], 1'b0};
+        assign level_par[l+1][2*g] = s_par_pred;
+        assign level_par[l+1][2*g+1] = c_par_pred;
+        assign level_err[l+1][g] = ((^s) ^ s_par_pred) | ((^majority) ^ c_par_pred);
+      end
+
+      if (REST > 0) begin : g_pass
+        assign level[l+1][(2*GROUPS)*WIDTH+:REST*WIDTH] = level[l][(3*GROUPS)*WIDTH+:REST*WIDTH];
+        assign level_par[l+1][2*GROUPS+:REST] = level_par[l][3*GROUPS+:REST];
+      end
+
+      if (2 * GROUPS + REST < NUM_IN) begin : g_fill
+        assign level[l+1][NUM_IN*WIDTH-1:(2*GROUPS+REST)*WIDTH] = {((NUM_IN - 2 * GROUPS - REST) * WIDTH) {1'b0}};
+        assign level_par[l+1][NUM_IN-1:2*GROUPS+REST] = {(NUM_IN - 2 * GROUPS - REST) {1'b0}};
+      end
+
+      if (GROUPS < NUM_IN) begin : g_err_fill
+        assign level_err[l+1][NUM_IN-1:GROUPS] = {(NUM_IN - GROUPS) {1'b0}};
+      end
+    end
+  endgenerate
+
+  // Collect layer alarms
+  wire [LAYERS:0] layer_error;
+  genvar e;
+  generate
+    for (e = 0; e <= LAYERS; e = e + 1) begin : g_err
+      assign layer_error[e] = |level_err[e];
+    end
+  endgenerate
+
+  assign sum       = level[LAYERS][WIDTH-1:0];
+  assign carry     = level[LAYERS][2*WIDTH-1:WIDTH];
+  assign sum_par   = level_par[LAYERS][0];
+  assign carry_par = level_par[LAYERS][1];
+  assign error     = |layer_error;
+
+endmodule

@@ -1,0 +1,737 @@
+// Montgomery array processing element
+//
+// One PE runs one pass of the Montgomery loop over the words of T: it resolves the quotient word
+// from the upstream link, forms a_i*b_j + q_i*nt_j for one operand word per cycle in a carry-save
+// tree, and adds the result to the shifted T word on its link to the next PE. A fix pass reuses the
+// same multipliers first for q_f = T*N' mod 2^64 and then for (T + q_f*N) / 2^64 with N taken from
+// the fix bus. Every layer has predicted parity, every register carries parity, and each pass is
+// checked modulo 2^16-1 against the residues of B and N tilde.
+
+`include "lkb_defs.vh"
+
+module lkb_mmpe (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+    input wire retired,
+
+    // Pass start
+    input wire                   start,
+    input wire [            1:0] start_mode,
+    input wire [`LKB_ITER_W-1:0] start_iter,
+    input wire [`LKB_WORD_W-1:0] start_a,
+    input wire                   start_a_par,
+    input wire [ `LKB_LEN_W-1:0] pass_words,
+    input wire [ `LKB_LEN_W-1:0] emit_words,
+    input wire                   emit_drop,
+    input wire [ `LKB_RES_W-1:0] res_b,
+    input wire [ `LKB_RES_W-1:0] res_nt,
+
+    // Upstream link
+    input wire                   s_link_valid,
+    input wire                   s_link_first,
+    input wire [`LKB_WORD_W-1:0] s_link_sum,
+    input wire [  `LKB_WORD_W:0] s_link_carry,
+    input wire                   s_link_sum_par,
+    input wire                   s_link_carry_par,
+
+    // Operand words from upstream
+    input wire                   s_op_valid,
+    input wire [`LKB_WORD_W-1:0] s_op_b,
+    input wire                   s_op_b_par,
+    input wire [`LKB_WORD_W-1:0] s_op_nt,
+    input wire                   s_op_nt_par,
+
+    // Fix bus
+    input wire [`LKB_WORD_W-1:0] fix_word,
+    input wire                   fix_par,
+
+    // Downstream link
+    output wire                   m_link_valid,
+    output wire                   m_link_first,
+    output wire [`LKB_WORD_W-1:0] m_link_sum,
+    output wire [  `LKB_WORD_W:0] m_link_carry,
+    output wire                   m_link_sum_par,
+    output wire                   m_link_carry_par,
+
+    // Link register without the bypass, for the ring buffer
+    output wire [2*`LKB_WORD_W+3:0] link_raw,
+
+    // Operand words to downstream
+    output wire                   m_op_valid,
+    output wire [`LKB_WORD_W-1:0] m_op_b,
+    output wire                   m_op_b_par,
+    output wire [`LKB_WORD_W-1:0] m_op_nt,
+    output wire                   m_op_nt_par,
+
+    // Result words, quotients
+    output wire                   emit_valid,
+    output wire [ `LKB_CSW_W-1:0] emit_word,
+    output wire [            1:0] emit_par,
+    output wire                   q_valid,
+    output wire [`LKB_WORD_W-1:0] q_data,
+    output wire                   qf_valid,
+    output wire [`LKB_WORD_W-1:0] qf_data,
+
+    // Checks
+    output wire                   err_csa,
+    output wire                   err_reg,
+    output wire                   err_qadd,
+    output wire                   err_pass,
+    output wire                   err_ctl,
+    output wire [`LKB_WIDX_W-1:0] err_word,
+    output wire [`LKB_ITER_W-1:0] err_iter,
+    output wire                   busy
+);
+
+  localparam WW = `LKB_WORD_W;
+  localparam RW = `LKB_RES_W;
+  localparam PROD_W = 65;
+  localparam ACC_W = 38;
+  localparam HI_W = 35;
+  localparam FIX_DELAY = 7;
+
+  localparam [1:0] MODE_MM = 2'd0;
+  localparam [1:0] MODE_PROD = 2'd1;
+  localparam [1:0] MODE_FIX = 2'd2;
+
+  // Residue helpers, modulo 2^16-1
+  function [RW-1:0] res_add;
+    input [RW-1:0] x;
+    input [RW-1:0] y;
+    reg [RW:0] s;
+    begin
+      s       = {1'b0, x} + {1'b0, y};
+      res_add = s[RW-1:0] + {{(RW - 1) {1'b0}}, s[RW]};
+    end
+  endfunction
+
+  function [RW-1:0] res_fold;
+    input [2*RW-1:0] x;
+    begin
+      res_fold = res_add(x[RW-1:0], x[2*RW-1:RW]);
+    end
+  endfunction
+
+  function [RW-1:0] res_cs;
+    input [WW-1:0] s;
+    input [WW:0] c;
+    begin
+      res_cs = res_add(
+          res_add(
+              s[RW-1:0], s[WW-1:RW]
+          ),
+          res_add(
+              c[RW-1:0], res_add(c[WW-1:RW], {{(RW - 1) {1'b0}}, c[WW]}))
+      );
+    end
+  endfunction
+
+  function [RW-1:0] res_norm;
+    input [RW-1:0] x;
+    begin
+      res_norm = (&x) ? {RW{1'b0}} : x;
+    end
+  endfunction
+
+  // Pass control
+  reg                   acc_on_reg;
+  reg                   acc_on_next;
+  reg [ `LKB_LEN_W-1:0] acc_j_reg;
+  reg [ `LKB_LEN_W-1:0] acc_j_next;
+  reg [ `LKB_LEN_W-1:0] words_reg;
+  reg [ `LKB_LEN_W-1:0] words_next;
+  reg [ `LKB_LEN_W-1:0] emit_words_reg;
+  reg [ `LKB_LEN_W-1:0] emit_words_next;
+  reg [            1:0] mode_reg;
+  reg [            1:0] mode_next;
+  reg [`LKB_ITER_W-1:0] iter_reg;
+  reg [`LKB_ITER_W-1:0] iter_next;
+  reg                   fix_on_reg;
+  reg                   fix_on_next;
+  reg [ `LKB_LEN_W-1:0] fix_f_reg;
+  reg [ `LKB_LEN_W-1:0] fix_f_next;
+  reg [            1:0] ov_reg;
+  reg [            1:0] ov_next;
+
+  // Datapath registers
+  reg [         WW-1:0] a_reg;
+  reg                   a_par_reg;
+  reg [         WW-1:0] q_reg;
+  reg                   q_par_reg;
+  reg [     PROD_W-1:0] prod_sum_reg;
+  reg [     PROD_W-1:0] prod_carry_reg;
+  reg [            3:0] prod_par_reg;
+  reg [       HI_W-1:0] hi_sum_reg;
+  reg [       HI_W-1:0] hi_carry_reg;
+  reg [            1:0] hi_par_reg;
+  reg                   link_valid_reg;
+  reg                   link_first_reg;
+  reg                   link_chk_reg;
+  reg [         WW-1:0] link_sum_reg;
+  reg [           WW:0] link_carry_reg;
+  reg                   link_sum_par_reg;
+  reg                   link_carry_par_reg;
+  reg                   op1_valid_reg;
+  reg [         WW-1:0] op1_b_reg;
+  reg                   op1_b_par_reg;
+  reg [         WW-1:0] op1_nt_reg;
+  reg                   op1_nt_par_reg;
+  reg                   op2_valid_reg;
+  reg [         WW-1:0] op2_b_reg;
+  reg                   op2_b_par_reg;
+  reg [         WW-1:0] op2_nt_reg;
+  reg                   op2_nt_par_reg;
+  reg [         WW-1:0] fix_prev_reg;
+  reg                   fix_prev_par_reg;
+  reg                   emit_valid_reg;
+  reg [ `LKB_CSW_W-1:0] emit_word_reg;
+  reg [            1:0] emit_par_reg;
+  reg                   q_valid_reg;
+  reg                   qf_valid_reg;
+  reg [         WW-1:0] qf_data_reg;
+
+  // Fix-pass delay line of link words (sum, carry, two parity bits)
+  localparam DL_W = WW + WW + 1 + 2;
+  reg [DL_W-1:0] delay_reg[0:FIX_DELAY-1];
+
+  // Residue state
+  reg [RW-1:0] in_acc_reg;
+  reg [RW-1:0] in_snap_reg;
+  reg [RW-1:0] out_acc_reg;
+  reg [RW-1:0] q_res_reg;
+  reg [RW-1:0] a_res_reg;
+  reg [2*RW-1:0] mul_q_reg;
+  reg [2*RW-1:0] mul_a_reg;
+  reg [RW-1:0] neg_q_reg;
+  reg [RW-1:0] delta_reg;
+  reg chk_pending_reg;
+  reg [`LKB_LEN_W-1:0] out_count_reg;
+
+  // Alarm record
+  reg err_csa_reg;
+  reg err_reg_reg;
+  reg err_qadd_reg;
+  reg err_pass_reg;
+  reg err_ctl_reg;
+  reg [`LKB_WIDX_W-1:0] err_word_reg;
+  reg [`LKB_ITER_W-1:0] err_iter_reg;
+
+  // Fix-pass sub-steps
+  wire fix_resolve_t1 = fix_on_reg && (fix_f_reg == 8'd1);
+  wire fix_acc_qf = fix_on_reg && ((fix_f_reg == 8'd2) || (fix_f_reg == 8'd3));
+  wire fix_resolve_qf0 = fix_on_reg && (fix_f_reg == 8'd3);
+  wire fix_resolve_qf1 = fix_on_reg && (fix_f_reg == 8'd4);
+  wire fix_clear_hi = fix_on_reg && (fix_f_reg == 8'd6);
+  wire fix_acc_t = fix_on_reg && (fix_f_reg >= 8'd7);
+  wire [`LKB_LEN_W-1:0] fix_k = fix_f_reg - 8'd7;
+  wire fix_last = fix_acc_t && (fix_k == words_reg - 8'd1);
+
+  wire normal_start = start && !retired && (start_mode != MODE_FIX);
+  wire fix_start = start && !retired && (start_mode == MODE_FIX);
+
+  // Quotient resolve
+  wire resolve_own = fix_resolve_qf0 || fix_resolve_qf1;
+  wire [WW-1:0] rs_sum = resolve_own ? link_sum_reg : s_link_sum;
+  wire [WW:0] rs_carry = resolve_own ? link_carry_reg : s_link_carry;
+  // The carry out of q_f's low word belongs to its high word
+  wire [1:0] rs_cin = (fix_resolve_t1 || fix_resolve_qf1) ? ov_reg : 2'd0;
+
+  wire [WW+1:0] rs_main = {2'b00, rs_sum} + {1'b0, rs_carry} + {{WW{1'b0}}, rs_cin};
+
+  // Second adder of another structure; synthesis must keep both
+  wire [WW+1:0] rs_dup = ~((~{2'b00, rs_sum}) -{1'b0, rs_carry} -{{WW{1'b0}}, rs_cin});
+
+  wire resolve_any = normal_start || fix_start || fix_resolve_t1 || resolve_own;
+  wire qadd_err = resolve_any && (rs_main != rs_dup);
+  wire [WW-1:0] rs_q = rs_main[WW-1:0];
+  wire [1:0] rs_ov = rs_main[WW+1:WW];
+
+  // Probed by the datapath testbench for the four-cycle quotient loop
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire resolve_valid = normal_start;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Product stage operands
+  wire fix_mode = fix_on_reg;
+  wire [WW-1:0] mul_b = fix_mode ? fix_word : s_op_b;
+  wire mul_b_par = fix_mode ? fix_par : s_op_b_par;
+  wire [WW-1:0] mul_nt = fix_mode ? fix_prev_reg : s_op_nt;
+  wire mul_nt_par = fix_mode ? fix_prev_par_reg : s_op_nt_par;
+  wire [WW-1:0] mul_q = (mode_reg == MODE_PROD) && !fix_mode ? {WW{1'b0}} : q_reg;
+
+  // Partial-product rows; a row's parity is its select bit times the operand parity
+  wire [64*PROD_W-1:0] pp_rows;
+  wire [63:0] pp_par;
+  genvar r;
+  generate
+    for (r = 0; r < WW; r = r + 1) begin : g_row
+      wire [PROD_W-1:0] row_ab = {{(PROD_W - WW) {1'b0}}, mul_b & {WW{a_reg[r]}}} << r;
+      wire [PROD_W-1:0] row_qn = {{(PROD_W - WW) {1'b0}}, mul_nt & {WW{mul_q[r]}}} << r;
+      assign pp_rows[r*PROD_W+:PROD_W] = row_ab;
+      assign pp_rows[(WW+r)*PROD_W+:PROD_W] = row_qn;
+      assign pp_par[r] = a_reg[r] & mul_b_par;
+      assign pp_par[WW+r] = mul_q[r] & mul_nt_par;
+    end
+  endgenerate
+
+  wire [PROD_W-1:0] prod_sum;
+  wire [PROD_W-1:0] prod_carry;
+  wire              prod_sum_par;
+  wire              prod_carry_par;
+  wire              prod_tree_err;
+
+  lkb_mmcsa #(
+      .NUM_IN(64),
+      .WIDTH (PROD_W)
+  ) u_prod_tree (
+      .ops      (pp_rows),
+      .ops_par  (pp_par),
+      .sum      (prod_sum),
+      .carry    (prod_carry),
+      .sum_par  (prod_sum_par),
+      .carry_par(prod_carry_par),
+      .error    (prod_tree_err)
+  );
+
+  wire prod_on = (acc_on_reg && (acc_j_reg < words_reg - 8'd1)) || fix_on_reg;
+
+  // Accumulate operands
+  wire link_use = acc_on_reg && (acc_j_reg < words_reg - 8'd1);
+  wire [DL_W-1:0] delay_out = delay_reg[FIX_DELAY-1];
+  reg [WW-1:0] t_sum;
+  reg [WW:0] t_carry;
+  reg t_sum_par;
+  reg t_carry_par;
+  always @(*) begin
+    t_sum       = {WW{1'b0}};
+    t_carry     = {(WW + 1) {1'b0}};
+    t_sum_par   = 1'b0;
+    t_carry_par = 1'b0;
+    if (fix_acc_t) begin
+      t_sum       = delay_out[WW-1:0];
+      t_carry     = delay_out[2*WW:WW];
+      t_sum_par   = delay_out[2*WW+1];
+      t_carry_par = delay_out[2*WW+2];
+    end else if (link_use) begin
+      t_sum       = s_link_sum;
+      t_carry     = s_link_carry;
+      t_sum_par   = s_link_sum_par;
+      t_carry_par = s_link_carry_par;
+    end
+  end
+
+  wire acc_en = acc_on_reg || fix_acc_qf || fix_acc_t;
+
+  wire [6*ACC_W-1:0] acc_ops = {
+    {(ACC_W - HI_W) {1'b0}},
+    hi_carry_reg,
+    {(ACC_W - HI_W) {1'b0}},
+    hi_sum_reg,
+    {(ACC_W - WW) {1'b0}},
+    prod_carry_reg[WW-1:0],
+    {(ACC_W - WW) {1'b0}},
+    prod_sum_reg[WW-1:0],
+    {(ACC_W - WW - 1) {1'b0}},
+    t_carry,
+    {(ACC_W - WW) {1'b0}},
+    t_sum
+  };
+  wire [5:0] acc_ops_par = {
+    hi_par_reg[1], hi_par_reg[0], prod_par_reg[2], prod_par_reg[0], t_carry_par, t_sum_par
+  };
+
+  wire [ACC_W-1:0] acc_sum;
+  wire [ACC_W-1:0] acc_carry;
+  wire acc_sum_par;
+  wire acc_carry_par;
+  wire acc_tree_err;
+
+  lkb_mmcsa #(
+      .NUM_IN(6),
+      .WIDTH (ACC_W)
+  ) u_acc_tree (
+      .ops      (acc_ops),
+      .ops_par  (acc_ops_par),
+      .sum      (acc_sum),
+      .carry    (acc_carry),
+      .sum_par  (acc_sum_par),
+      .carry_par(acc_carry_par),
+      .error    (acc_tree_err)
+  );
+
+  // Word out and the part carried to the next word
+  wire [WW-1:0] out_sum = acc_sum[WW-1:0];
+  wire [WW:0] out_carry = acc_carry[WW:0];
+  wire out_sum_hi_par = ^acc_sum[ACC_W-1:WW];
+  wire out_carry_hi_par = ^acc_carry[ACC_W-1:WW+1];
+  wire out_sum_par = acc_sum_par ^ out_sum_hi_par;
+  wire out_carry_par = acc_carry_par ^ out_carry_hi_par;
+
+  // Words 0 and 1 of the fix sum are zero modulo 2^32, so their sum and carry words add up
+  // to 0 or 2^32 and a nonzero test gives the carry without an adder
+  wire fix_low = fix_acc_t && (fix_k < 8'd2);
+  wire fix_low_nz = fix_low && ((|out_sum) || (|out_carry[WW-1:0]));
+  wire fix_low_top = fix_low && out_carry[WW];
+
+  wire [5*HI_W-1:0] hi_ops = {
+    {(HI_W - 1) {1'b0}},
+    fix_low_top,
+    {(HI_W - (PROD_W - WW)) {1'b0}},
+    prod_carry_reg[PROD_W-1:WW],
+    {(HI_W - (PROD_W - WW)) {1'b0}},
+    prod_sum_reg[PROD_W-1:WW],
+    {(HI_W - (ACC_W - WW)) {1'b0}},
+    acc_carry[ACC_W-1:WW+1],
+    fix_low_nz,
+    {(HI_W - (ACC_W - WW)) {1'b0}},
+    acc_sum[ACC_W-1:WW]
+  };
+  wire [4:0] hi_ops_par = {
+    fix_low_top, prod_par_reg[3], prod_par_reg[1], out_carry_hi_par ^ fix_low_nz, out_sum_hi_par
+  };
+
+  wire [HI_W-1:0] hi_sum;
+  wire [HI_W-1:0] hi_carry;
+  wire hi_sum_par;
+  wire hi_carry_par;
+  wire hi_tree_err;
+
+  lkb_mmcsa #(
+      .NUM_IN(5),
+      .WIDTH (HI_W)
+  ) u_hi_tree (
+      .ops      (hi_ops),
+      .ops_par  (hi_ops_par),
+      .sum      (hi_sum),
+      .carry    (hi_carry),
+      .sum_par  (hi_sum_par),
+      .carry_par(hi_carry_par),
+      .error    (hi_tree_err)
+  );
+
+  // Product register parity split into word and high parts
+  wire prod_sum_hi_par = ^prod_sum[PROD_W-1:WW];
+  wire prod_carry_hi_par = ^prod_carry[PROD_W-1:WW];
+
+  // Emission of output words
+  wire normal_emit = acc_on_reg && (acc_j_reg < emit_words_reg);
+  wire fix_emit = fix_acc_t && (fix_k >= 8'd2);
+  wire normal_last = acc_on_reg && (acc_j_reg == words_reg - 8'd1);
+
+  // Control next state
+  always @(*) begin
+    acc_on_next     = acc_on_reg;
+    acc_j_next      = acc_j_reg;
+    words_next      = words_reg;
+    emit_words_next = emit_words_reg;
+    mode_next       = mode_reg;
+    iter_next       = iter_reg;
+    fix_on_next     = fix_on_reg;
+    fix_f_next      = fix_f_reg;
+    ov_next         = ov_reg;
+
+    if (acc_on_reg) begin
+      acc_j_next  = acc_j_reg + 8'd1;
+      acc_on_next = !normal_last;
+    end
+    if (fix_on_reg) begin
+      fix_f_next  = fix_f_reg + 8'd1;
+      fix_on_next = !fix_last;
+    end
+
+    if (normal_start) begin
+      acc_on_next     = 1'b1;
+      acc_j_next      = 8'd0;
+      words_next      = pass_words;
+      emit_words_next = emit_words;
+      mode_next       = start_mode;
+      iter_next       = start_iter;
+    end
+    if (fix_resolve_qf0) begin
+      ov_next = rs_ov;
+    end
+    if (fix_start) begin
+      fix_on_next     = 1'b1;
+      fix_f_next      = 8'd1;
+      words_next      = pass_words;
+      emit_words_next = 8'd0;
+      mode_next       = MODE_FIX;
+      iter_next       = start_iter;
+      ov_next         = rs_ov;
+    end
+
+    if (flush) begin
+      acc_on_next = 1'b0;
+      fix_on_next = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      acc_on_reg     <= 1'b0;
+      acc_j_reg      <= 8'd0;
+      words_reg      <= 8'd0;
+      emit_words_reg <= 8'd0;
+      mode_reg       <= MODE_MM;
+      iter_reg       <= {`LKB_ITER_W{1'b0}};
+      fix_on_reg     <= 1'b0;
+      fix_f_reg      <= 8'd0;
+      ov_reg         <= 2'd0;
+    end else begin
+      acc_on_reg     <= acc_on_next;
+      acc_j_reg      <= acc_j_next;
+      words_reg      <= words_next;
+      emit_words_reg <= emit_words_next;
+      mode_reg       <= mode_next;
+      iter_reg       <= iter_next;
+      fix_on_reg     <= fix_on_next;
+      fix_f_reg      <= fix_f_next;
+      ov_reg         <= ov_next;
+    end
+  end
+
+  // Quotient, multiplier and product registers
+  always @(posedge clk) begin
+    if (normal_start || fix_start) begin
+      a_reg     <= fix_start ? rs_q : start_a;
+      a_par_reg <= fix_start ? ^rs_q : start_a_par;
+    end else if (fix_resolve_qf0) begin
+      a_reg     <= rs_q;
+      a_par_reg <= ^rs_q;
+    end
+
+    if (fix_start) begin
+      q_reg     <= {WW{1'b0}};
+      q_par_reg <= 1'b0;
+    end else if (normal_start || fix_resolve_t1 || fix_resolve_qf1) begin
+      q_reg     <= rs_q;
+      q_par_reg <= ^rs_q;
+    end
+
+    if (normal_start || fix_start) begin
+      prod_sum_reg   <= {PROD_W{1'b0}};
+      prod_carry_reg <= {PROD_W{1'b0}};
+      prod_par_reg   <= 4'b0000;
+    end else if (prod_on) begin
+      prod_sum_reg <= prod_sum;
+      prod_carry_reg <= prod_carry;
+      prod_par_reg <= {
+        prod_carry_hi_par,
+        prod_carry_par ^ prod_carry_hi_par,
+        prod_sum_hi_par,
+        prod_sum_par ^ prod_sum_hi_par
+      };
+    end
+
+    if (normal_start) begin
+      hi_sum_reg   <= {{(HI_W - 2) {1'b0}}, rs_ov};
+      hi_carry_reg <= {HI_W{1'b0}};
+      hi_par_reg   <= {1'b0, ^rs_ov};
+    end else if (fix_start || fix_clear_hi) begin
+      hi_sum_reg   <= {HI_W{1'b0}};
+      hi_carry_reg <= {HI_W{1'b0}};
+      hi_par_reg   <= 2'b00;
+    end else if (acc_en) begin
+      hi_sum_reg   <= hi_sum;
+      hi_carry_reg <= hi_carry;
+      hi_par_reg   <= {hi_carry_par, hi_sum_par};
+    end
+
+    if (acc_en) begin
+      link_sum_reg       <= out_sum;
+      link_carry_reg     <= out_carry;
+      link_sum_par_reg   <= out_sum_par;
+      link_carry_par_reg <= out_carry_par;
+    end
+
+    fix_prev_reg     <= fix_word;
+    fix_prev_par_reg <= fix_par;
+
+    op1_b_reg        <= s_op_b;
+    op1_b_par_reg    <= s_op_b_par;
+    op1_nt_reg       <= s_op_nt;
+    op1_nt_par_reg   <= s_op_nt_par;
+    op2_b_reg        <= op1_b_reg;
+    op2_b_par_reg    <= op1_b_par_reg;
+    op2_nt_reg       <= op1_nt_reg;
+    op2_nt_par_reg   <= op1_nt_par_reg;
+
+    if (normal_start && emit_drop) begin
+      emit_word_reg <= {{(WW + 1) {1'b0}}, rs_q};
+      emit_par_reg  <= {1'b0, ^rs_q};
+    end else begin
+      emit_word_reg <= {out_carry, out_sum};
+      emit_par_reg  <= {out_carry_par, out_sum_par};
+    end
+
+    if (fix_resolve_qf0 || fix_resolve_qf1) qf_data_reg <= rs_q;
+  end
+
+  // Fix-pass delay line, shifted only while a fix pass runs
+  integer d;
+  always @(posedge clk) begin
+    if (fix_start || fix_on_reg) begin
+      delay_reg[0] <= {s_link_carry_par, s_link_sum_par, s_link_carry, s_link_sum};
+      for (d = 1; d < FIX_DELAY; d = d + 1) delay_reg[d] <= delay_reg[d-1];
+    end
+  end
+
+  // Link and stream flags
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      link_valid_reg <= 1'b0;
+      link_first_reg <= 1'b0;
+      link_chk_reg   <= 1'b0;
+      op1_valid_reg  <= 1'b0;
+      op2_valid_reg  <= 1'b0;
+      emit_valid_reg <= 1'b0;
+      q_valid_reg    <= 1'b0;
+      qf_valid_reg   <= 1'b0;
+    end else begin
+      link_valid_reg <= acc_on_reg;
+      link_first_reg <= acc_on_reg && (acc_j_reg == 8'd0);
+      link_chk_reg   <= acc_en;
+      op1_valid_reg  <= s_op_valid;
+      op2_valid_reg  <= op1_valid_reg;
+      emit_valid_reg <= (normal_start && emit_drop) || normal_emit || fix_emit;
+      q_valid_reg    <= normal_start && (start_mode == MODE_MM);
+      qf_valid_reg   <= fix_resolve_qf0 || fix_resolve_qf1;
+    end
+  end
+
+  // Per-pass residue check
+  wire [RW-1:0] in_word_res = res_cs(s_link_sum, s_link_carry);
+  wire [RW-1:0] out_word_res = res_cs(link_sum_reg, link_carry_reg);
+  wire [RW-1:0] res_nt_eff = (mode_reg == MODE_PROD) ? {RW{1'b0}} : res_nt;
+  wire [RW-1:0] q_res = res_add(q_reg[RW-1:0], q_reg[WW-1:RW]);
+  wire [RW-1:0] a_res = res_add(a_reg[RW-1:0], a_reg[WW-1:RW]);
+  wire delta_stage1 = acc_on_reg && (acc_j_reg == 8'd0);
+  wire delta_stage2 = acc_on_reg && (acc_j_reg == 8'd1);
+  wire delta_stage3 = acc_on_reg && (acc_j_reg == 8'd2);
+  wire in_last = acc_on_reg && (acc_j_reg == words_reg - 8'd2);
+  wire [RW-1:0] expected_out = res_add(in_snap_reg, delta_reg);
+  wire pass_mismatch = chk_pending_reg && (res_norm(expected_out) != res_norm(out_acc_reg));
+
+  always @(posedge clk) begin
+    if (normal_start) in_acc_reg <= in_word_res;
+    else if (link_use) in_acc_reg <= res_add(in_acc_reg, in_word_res);
+
+    if (in_last) in_snap_reg <= res_add(in_acc_reg, in_word_res);
+
+    // Output words are summed from the link register to keep the tree out of this path
+    if (link_valid_reg) begin
+      out_acc_reg <= link_first_reg ? out_word_res : res_add(out_acc_reg, out_word_res);
+    end
+
+    if (delta_stage1) begin
+      q_res_reg <= q_res;
+      a_res_reg <= a_res;
+    end
+    if (delta_stage2) begin
+      mul_q_reg <= q_res_reg * res_nt_eff;
+      mul_a_reg <= a_res_reg * res_b;
+      neg_q_reg <= ~q_res_reg;
+    end
+    if (delta_stage3)
+      delta_reg <= res_add(res_add(res_fold(mul_q_reg), res_fold(mul_a_reg)), neg_q_reg);
+  end
+
+  // Output word count of each pass, checked when the last word is on the link
+  reg count_chk_reg;
+  wire [`LKB_LEN_W-1:0] out_count_next = (link_valid_reg && link_first_reg) ? 8'd1 :
+      link_valid_reg ? out_count_reg + 8'd1 : out_count_reg;
+  wire count_err = count_chk_reg && (out_count_next != words_reg);
+  wire link_start_err = (normal_start || fix_start) && !(s_link_valid && s_link_first);
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      chk_pending_reg <= 1'b0;
+      count_chk_reg   <= 1'b0;
+      out_count_reg   <= 8'd0;
+    end else begin
+      chk_pending_reg <= count_chk_reg;
+      count_chk_reg   <= normal_last && !retired;
+      out_count_reg   <= out_count_next;
+    end
+  end
+
+  // Register parity
+  wire link_par_err = link_chk_reg &&
+      (((^link_sum_reg) ^ link_sum_par_reg) || ((^link_carry_reg) ^ link_carry_par_reg));
+  wire acc_reg_par_err = acc_en && (
+      ((^prod_sum_reg[WW-1:0]) ^ prod_par_reg[0]) ||
+      ((^prod_sum_reg[PROD_W-1:WW]) ^ prod_par_reg[1]) ||
+      ((^prod_carry_reg[WW-1:0]) ^ prod_par_reg[2]) ||
+      ((^prod_carry_reg[PROD_W-1:WW]) ^ prod_par_reg[3]) ||
+      ((^hi_sum_reg) ^ hi_par_reg[0]) ||
+      ((^hi_carry_reg) ^ hi_par_reg[1]));
+  wire mul_reg_par_err = prod_on && (((^a_reg) ^ a_par_reg) || ((^q_reg) ^ q_par_reg) ||
+      (fix_mode && ((^fix_prev_reg) ^ fix_prev_par_reg)));
+  wire op_par_err = (op1_valid_reg && (((^op1_b_reg) ^ op1_b_par_reg) || ((^op1_nt_reg) ^ op1_nt_par_reg))) ||
+      (op2_valid_reg && (((^op2_b_reg) ^ op2_b_par_reg) || ((^op2_nt_reg) ^ op2_nt_par_reg)));
+  wire emit_par_err = emit_valid_reg &&
+      (((^emit_word_reg[WW-1:0]) ^ emit_par_reg[0]) || ((^emit_word_reg[`LKB_CSW_W-1:WW]) ^ emit_par_reg[1]));
+  wire delay_par_err = fix_acc_t &&
+      (((^delay_out[WW-1:0]) ^ delay_out[2*WW+1]) || ((^delay_out[2*WW:WW]) ^ delay_out[2*WW+2]));
+
+  wire csa_err_now = (prod_on && prod_tree_err) || (acc_en && (acc_tree_err || hi_tree_err));
+  wire reg_err_now = link_par_err || acc_reg_par_err || mul_reg_par_err || op_par_err ||
+      emit_par_err || delay_par_err;
+  wire [`LKB_WIDX_W-1:0] word_now = fix_on_reg ? fix_k : acc_j_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      err_csa_reg  <= 1'b0;
+      err_reg_reg  <= 1'b0;
+      err_qadd_reg <= 1'b0;
+      err_pass_reg <= 1'b0;
+      err_ctl_reg  <= 1'b0;
+      err_word_reg <= {`LKB_WIDX_W{1'b0}};
+      err_iter_reg <= {`LKB_ITER_W{1'b0}};
+    end else begin
+      err_csa_reg  <= csa_err_now && !retired;
+      err_reg_reg  <= reg_err_now && !retired;
+      err_qadd_reg <= qadd_err && !retired;
+      err_pass_reg <= pass_mismatch && !retired;
+      err_ctl_reg  <= (count_err || link_start_err) && !retired;
+      err_word_reg <= (normal_start || fix_start) ? 8'd0 : word_now;
+      err_iter_reg <= (normal_start || fix_start) ? start_iter : iter_reg;
+    end
+  end
+
+  // Retirement bypass
+  assign m_link_valid = retired ? s_link_valid : link_valid_reg;
+  assign m_link_first = retired ? s_link_first : link_first_reg;
+  assign m_link_sum = retired ? s_link_sum : link_sum_reg;
+  assign m_link_carry = retired ? s_link_carry : link_carry_reg;
+  assign m_link_sum_par = retired ? s_link_sum_par : link_sum_par_reg;
+  assign m_link_carry_par = retired ? s_link_carry_par : link_carry_par_reg;
+  assign m_op_valid = retired ? s_op_valid : op2_valid_reg;
+  assign m_op_b = retired ? s_op_b : op2_b_reg;
+  assign m_op_b_par = retired ? s_op_b_par : op2_b_par_reg;
+  assign m_op_nt = retired ? s_op_nt : op2_nt_reg;
+  assign m_op_nt_par = retired ? s_op_nt_par : op2_nt_par_reg;
+
+  assign link_raw = {
+    link_valid_reg, link_carry_par_reg, link_sum_par_reg, link_carry_reg, link_sum_reg
+  };
+
+  assign emit_valid = emit_valid_reg && !retired;
+  assign emit_word = emit_word_reg;
+  assign emit_par = emit_par_reg;
+  assign q_valid = q_valid_reg && !retired;
+  assign q_data = q_reg;
+  assign qf_valid = qf_valid_reg && !retired;
+  assign qf_data = qf_data_reg;
+
+  assign err_csa = err_csa_reg;
+  assign err_reg = err_reg_reg;
+  assign err_qadd = err_qadd_reg;
+  assign err_pass = err_pass_reg;
+  assign err_ctl = err_ctl_reg;
+  assign err_word = err_word_reg;
+  assign err_iter = err_iter_reg;
+  assign busy = acc_on_reg || fix_on_reg || count_chk_reg || chk_pending_reg;
+
+endmodule
