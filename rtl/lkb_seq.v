@@ -287,8 +287,15 @@ module lkb_seq #(
       .jump   (v_jump)
   );
 
-  // Take
-  wire take = (state_reg == S_IDLE) && job_valid && !sweep_busy && !stop;
+  // Take, on phase 0 only. The datapath units place their streams on a cycle
+  // phase, so a job that started on the other phase would run one cycle longer.
+  reg phase_reg;
+  always @(posedge clk) begin
+    if (!rst_n) phase_reg <= 1'b0;
+    else phase_reg <= !phase_reg;
+  end
+
+  wire take = (state_reg == S_IDLE) && job_valid && !sweep_busy && !stop && !phase_reg;
 
   // Job lengths, two copies compared every cycle
   wire len_ready;
@@ -829,10 +836,13 @@ module lkb_seq #(
       second_next = 1'b0;
     end
 
-    // Stop wins over everything
+    // Stop wins over everything. An abort that reaches the lock threshold comes
+    // with the stop, and the job still reports its abort status; the sweep that
+    // follows clears the output slot.
     if (stop && (state_reg != S_IDLE) && (state_reg != S_DONE)) begin
-      state_next  = S_DONE;
-      status_next = `LKB_STAT_CANCEL;
+      state_next = S_DONE;
+      if (op_abort) status_next = vfail_reg ? `LKB_STAT_VERIFY : `LKB_STAT_FAULT;
+      else status_next = `LKB_STAT_CANCEL;
     end
   end
 
