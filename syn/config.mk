@@ -13,6 +13,19 @@ export SDC_FILE = $(SYN_SDC)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+
+# The slang frontend copies a module body per instance by default, which turns
+# the 32 PEs into 32 separate modules that are each mapped on their own. With
+# instance caching on, identical instances share one body and lkb_mmpe is
+# synthesized once.
+export SYNTH_SLANG_ARGS = --disable-instance-caching=false
+
+# Two arrays are meant to be flops and logic, not macros: the sequencer's
+# microcode table (128 x 52, a constant ROM) and the array's ring buffer
+# (75 x 67), which is written and read in the same cycle. Both are above the
+# default 4,096-bit guard.
+export SYNTH_MEMORY_MAX_BITS = 8192
+
 export ADDER_MAP_FILE =
 
 # Slow corner for setup, fast corner for hold

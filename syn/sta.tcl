@@ -14,15 +14,168 @@ if {[llength [get_ports -quiet rst_n]] > 0} {
   set_false_path -from [get_ports rst_n]
 }
 
+# Register group of an endpoint: bit index, Yosys cell suffix and PE index
+# are dropped, so out_acc_reg of every PE is one group
+proc endpoint_group {name} {
+  regsub -all {\\} $name {} name
+  regsub {/[A-Z]+$} $name {} name
+  regsub {\$_.*$} $name {} name
+  regsub -all {\[[0-9]+\]} $name {[*]} name
+  return $name
+}
+
 set report $::env(REPORT)
+
+# Worst path into every endpoint
+set ends [find_timing_paths -path_delay max -group_path_count 10000000 \
+  -endpoint_path_count 1 -unique_paths_to_endpoint]
+
+# Worst path end of every register group
+array set worst {}
+set failing 0
+foreach path_end $ends {
+  set slack [get_property $path_end slack]
+  if {$slack < 0} {
+    incr failing
+  }
+  set key [endpoint_group [get_full_name [get_property $path_end endpoint]]]
+  if {![info exists worst($key)] || $slack < [get_property $worst($key) slack]} {
+    set worst($key) $path_end
+  }
+}
+set endpoint_count [llength $ends]
+
+# One line per register group, worst first: slack, group, start, end
+set rows {}
+foreach key [array names worst] {
+  set path_end $worst($key)
+  lappend rows [list [get_property $path_end slack] $key \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]] $path_end]
+}
+set rows [lsort -real -index 0 $rows]
+set fh [open $report.groups w]
+foreach row $rows {
+  puts $fh [format "%.1f\t%s\t%s\t%s" {*}[lrange $row 0 3]]
+}
+close $fh
+
+# Full reports of the 40 worst groups and of the worst group of every unit
+# instance. They are printed from the path ends found above, because a new
+# search per path takes minutes on the full design and a slack query below
+# deletes the path ends.
+set picked [lrange $rows 0 39]
+array set seen {}
+foreach row $rows {
+  set unit [lindex [split [lindex $row 1] /] 0]
+  if {[string match */* [lindex $row 1]] && ![info exists seen($unit)]} {
+    set seen($unit) 1
+    if {[lsearch -exact $picked $row] < 0} {
+      lappend picked $row
+    }
+  }
+}
+set path_ends {}
+foreach row $picked {
+  lappend path_ends [lindex $row 4]
+}
+set options {-format full -fields {slew cap fanout} -digits 1}
+sta::parse_report_path_options report_groups options full 0
+sta::redirect_file_begin $report.paths
+sta::report_path_ends $path_ends
+sta::redirect_file_end
+unset rows picked path_ends ends
+array unset worst
+
 set fh [open $report w]
 puts $fh "design $::env(TOP)"
 puts $fh "clock_period_ps [get_property [get_clocks core_clock] period]"
 puts $fh "wns_ps [sta::format_time [sta::worst_slack_cmd max] 3]"
 puts $fh "tns_ps [sta::format_time [sta::total_negative_slack_cmd max] 3]"
+puts $fh "endpoints $endpoint_count"
+puts $fh "failing_endpoints $failing"
 close $fh
 
-report_checks -path_delay max -group_path_count 10 -format full_clock_expanded \
-  -fields {slew cap input_pins} -digits 1 > $report.paths
+# SRAM macro paths: from the macro read data and into its address, data and enables
+set macros [get_cells -hierarchical -quiet -filter "ref_name == fakeram7_2048x39"]
+if {[llength $macros] > 0} {
+  set macro_clk {}
+  set macro_in {}
+  foreach macro $macros {
+    set name [get_full_name $macro]
+    lappend macro_clk {*}[get_pins $name/clk]
+    foreach pin [get_pins $name/*] {
+      if {[get_property $pin direction] eq "input" && [get_full_name $pin] ne "$name/clk"} {
+        lappend macro_in $pin
+      }
+    }
+  }
+  set fh [open $report a]
+  puts $fh "macros [llength $macros]"
+  close $fh
+  foreach {label direction pins} [list macro_out -from $macro_clk macro_in -to $macro_in] {
+    set path_end [lindex [find_timing_paths -path_delay max $direction $pins] 0]
+    set fh [open $report a]
+    if {$path_end eq ""} {
+      puts $fh "${label}_ps none"
+    } else {
+      puts $fh "${label}_ps [format %.1f [get_property $path_end slack]]"
+      puts $fh "${label}_path [get_full_name [get_property $path_end startpoint]] -> [get_full_name [get_property $path_end endpoint]]"
+    }
+    close $fh
+    if {$path_end ne ""} {
+      sta::redirect_file_append_begin $report.paths
+      sta::report_path_ends [list $path_end]
+      sta::redirect_file_end
+    }
+  }
+}
+
+# Retirement modes. lkb_fmgr changes retired_mask only while the array is
+# idle and retires at most four PEs, so a bypass chain through more than four
+# PEs cannot occur. The run above still times the full chain. These two runs
+# hold the retired pins constant: no PE retired, and PEs 8 to 11 retired, the
+# longest legal chain.
+set retired_pins [get_pins -hierarchical -quiet *u_pe/retired]
+if {[llength $retired_pins] > 0} {
+  foreach {mode retired_list} {none {} four {8 9 10 11}} {
+    foreach pin $retired_pins {
+      set value 0
+      set index -1
+      regexp {g_pe\\?\[([0-9]+)\\?\]} [get_full_name $pin] match index
+      if {[lsearch -exact $retired_list $index] >= 0} {
+        set value 1
+      }
+      set_case_analysis $value $pin
+    }
+    set mode_ends [find_timing_paths -path_delay max -group_path_count 10000000 \
+      -endpoint_path_count 1 -unique_paths_to_endpoint]
+    set mode_failing 0
+    set mode_worst {}
+    foreach path_end $mode_ends {
+      set slack [get_property $path_end slack]
+      if {$slack < 0} {
+        incr mode_failing
+      }
+      if {$mode_worst eq {} || $slack < [lindex $mode_worst 0]} {
+        set mode_worst [list $slack [get_full_name [get_property $path_end startpoint]] \
+          [get_full_name [get_property $path_end endpoint]] $path_end]
+      }
+    }
+    set fh [open $report a]
+    puts $fh "mode_${mode}_wns_ps [format %.1f [lindex $mode_worst 0]]"
+    puts $fh "mode_${mode}_failing_endpoints $mode_failing"
+    puts $fh "mode_${mode}_path [lindex $mode_worst 1] -> [lindex $mode_worst 2]"
+    close $fh
+    sta::redirect_file_append_begin $report.paths
+    sta::report_path_ends [list [lindex $mode_worst 3]]
+    sta::redirect_file_end
+    unset mode_ends mode_worst
+  }
+  foreach pin $retired_pins {
+    unset_case_analysis $pin
+  }
+}
+
 report_worst_slack -max
 report_tns

@@ -9,14 +9,16 @@ SYN_WC_LIBS = $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(SYN_LIB_DIR)/fakeram7_2048x39.lib
-SYN_TOP_FILES = $(addprefix $(abspath .)/,$(shell grep -v '^[+-]' rtl/lkb_full.f | grep -v '/models/'))
+SYN_TOP_FILES = $(addprefix $(abspath .)/,$(shell grep -E '^rtl/' rtl/lkb_full.f | grep -v '/models/'))
 
 .PHONY: synth synth-pe
 
 synth: SYN_DESIGN = lkb_top
 synth: SYN_FILES = $(SYN_TOP_FILES)
+synth: SYN_SDC = $(abspath syn/constraint.sdc)
 synth-pe: SYN_DESIGN = lkb_mmpe
 synth-pe: SYN_FILES = $(SYN_TOP_FILES)
+synth-pe: SYN_SDC = $(abspath syn/constraint_pe.sdc)
 
 synth synth-pe:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
@@ -24,9 +26,9 @@ synth synth-pe:
 	$(MAKE) -C $(SYN_WORK)/$(SYN_DESIGN) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK)/$(SYN_DESIGN) \
 	  SYN_DESIGN=$(SYN_DESIGN) SYN_FILES="$(SYN_FILES)" SYN_RTL=$(SYN_RTL) \
-	  SYN_SDC=$(abspath syn/constraint.sdc) NUM_CORES=$(JOBS) synth
+	  SYN_SDC=$(SYN_SDC) NUM_CORES=$(JOBS) synth
 	NETLIST=$(SYN_WORK)/$(SYN_DESIGN)/results/asap7/$(SYN_DESIGN)/base/1_2_yosys.v \
-	  TOP=$(SYN_DESIGN) SDC=$(abspath syn/constraint.sdc) LIBS="$(SYN_WC_LIBS)" \
+	  TOP=$(SYN_DESIGN) SDC=$(SYN_SDC) LIBS="$(SYN_WC_LIBS)" \
 	  REPORT=$(SYN_WORK)/$(SYN_DESIGN)/timing.txt \
 	  sta -no_init -exit $(abspath syn/sta.tcl)
 	python3 scripts/syn_report.py $(SYN_WORK)/$(SYN_DESIGN)
