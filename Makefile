@@ -21,7 +21,7 @@ MUTANT_UNITS :=
 -include syn/syn.mk
 -include scripts/mutants.mk
 
-.PHONY: all lint test elab synth clean $(addprefix lint-,$(BUILDS))
+.PHONY: all lint test elab synth clean
 
 all: lint test elab
 

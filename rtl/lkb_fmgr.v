@@ -300,6 +300,7 @@ module lkb_fmgr #(
   assign resolve = (decide || (event_open_reg && (void_now || state_reg == ST_LOCK)));
 
   always @* begin
+    c                       = 0;
     state_next              = state_reg;
     wait_next               = wait_reg;
     job_active_next         = job_active_reg;

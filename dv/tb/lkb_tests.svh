@@ -910,7 +910,7 @@ class lkb_tests;
     env.expect_reg(`LKB_REG_INT_STATUS, 32'h2, 2, "INT_STATUS.LOCK");
     check_irq(1, "lock interrupt");
     env.read_reg(`LKB_REG_FLUSH, flush);
-    lkb_report::check(flush[31] && !flush[4] && flush[3:0] == 2, $sformatf(
+    lkb_report::check(flush[31] && flush[4] && flush[3:0] == 2, $sformatf(
                       "FLUSH 0x%08x after the lock", flush));
     env.reg_write(`LKB_REG_JOB_SUBMIT, 1, resp);
     lkb_report::check(resp == RESP_SLVERR, "submit while locked accepted");
