@@ -200,6 +200,7 @@ module lkb_mmpe (
   reg [RW-1:0] in_snap_reg;
   reg [RW-1:0] out_acc_reg;
   reg [RW-1:0] q_res_reg;
+  reg [`LKB_ITER_W-1:0] chk_iter_reg;
   reg [RW-1:0] a_res_reg;
   reg [2*RW-1:0] mul_q_reg;
   reg [2*RW-1:0] mul_a_reg;
@@ -619,6 +620,9 @@ module lkb_mmpe (
 
     if (in_last) in_snap_reg <= res_add(in_acc_reg, in_word_res);
 
+    // The next pass may start before this one is checked, so its iteration is kept
+    if (normal_last) chk_iter_reg <= iter_reg;
+
     // Output words are summed from the link register to keep the tree out of this path
     if (link_valid_reg) begin
       out_acc_reg <= link_first_reg ? out_word_res : res_add(out_acc_reg, out_word_res);
@@ -690,13 +694,14 @@ module lkb_mmpe (
       err_word_reg <= {`LKB_WIDX_W{1'b0}};
       err_iter_reg <= {`LKB_ITER_W{1'b0}};
     end else begin
-      err_csa_reg  <= csa_err_now && !retired;
-      err_reg_reg  <= reg_err_now && !retired;
+      err_csa_reg <= csa_err_now && !retired;
+      err_reg_reg <= reg_err_now && !retired;
       err_qadd_reg <= qadd_err && !retired;
       err_pass_reg <= pass_mismatch && !retired;
-      err_ctl_reg  <= (count_err || link_start_err) && !retired;
-      err_word_reg <= (normal_start || fix_start) ? 8'd0 : word_now;
-      err_iter_reg <= (normal_start || fix_start) ? start_iter : iter_reg;
+      err_ctl_reg <= (count_err || link_start_err) && !retired;
+      err_word_reg <= (normal_start || fix_start || pass_mismatch) ? 8'd0 : word_now;
+      err_iter_reg <= (normal_start || fix_start) ? start_iter :
+          (pass_mismatch ? chk_iter_reg : iter_reg);
     end
   end
 

@@ -2,6 +2,7 @@
 """Draw and run the one-line RTL mutants listed in dv/mutants/mutants.tsv."""
 
 import argparse
+import concurrent.futures
 import csv
 import glob
 import os
@@ -186,6 +187,23 @@ def classify(log, code):
     return "error"
 
 
+def run_one(row, args):
+    workdir = os.path.abspath(os.path.join(args.build, "mutants", "m" + row["id"]))
+    rtl_copy = apply(row, workdir)
+    if rtl_copy is None:
+        return "line gone"
+    command = ["make", "-s", row["test"], f"RTL_DIR={rtl_copy}", f"BUILD={workdir}"]
+    try:
+        done = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
+        log, code = done.stdout + done.stderr, done.returncode
+        verdict = classify(log, code)
+    except subprocess.TimeoutExpired:
+        verdict, log = "error", "wall-clock time-out"
+    with open(os.path.join(workdir, "run.log"), "w") as handle:
+        handle.write(log)
+    return verdict
+
+
 def run(args):
     rows = read_table()
     units = set(args.units.split()) if args.units else set()
@@ -193,28 +211,14 @@ def run(args):
     if not selected:
         print("no mutant rows for units: " + (args.units or "(none)"))
         return 1
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, args), selected))
     failures = 0
-    for row in selected:
-        workdir = os.path.join(args.build, "mutants", "m" + row["id"])
-        rtl_copy = apply(row, workdir)
-        if rtl_copy is None:
-            print(f"mutant {row['id']}: line gone, {row['file']}:{row['line']}")
-            failures += 1
-            continue
-        command = ["make", "-s", row["test"], f"RTL_DIR={os.path.abspath(rtl_copy)}",
-                   f"BUILD={os.path.abspath(workdir)}"]
-        try:
-            done = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
-            log, code = done.stdout + done.stderr, done.returncode
-            verdict = classify(log, code)
-        except subprocess.TimeoutExpired:
-            verdict, log = "error", "wall-clock time-out"
-        with open(os.path.join(workdir, "run.log"), "w") as handle:
-            handle.write(log)
+    for row, verdict in zip(selected, verdicts):
         waived = row["status"] == "waived"
         print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict}"
               + (" (waived: " + row["reason"] + ")" if waived and verdict == "survived" else ""))
-        if verdict == "error" or (verdict == "survived" and not waived):
+        if verdict != "killed" and not (verdict == "survived" and waived):
             failures += 1
     killed = len(selected) - failures
     print(f"mutants: {killed} passed, {failures} failed")
@@ -229,6 +233,7 @@ def main():
     runner.add_argument("--units", default="")
     runner.add_argument("--build", default="build")
     runner.add_argument("--timeout", type=int, default=1200)
+    runner.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
