@@ -14,7 +14,6 @@ BUILDS := full reduced formal
 
 UNIT_TESTS :=
 TOP_TESTS :=
-MUTANT_UNITS :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk

@@ -201,6 +201,10 @@ chain, the modulus context, four lengths in words (``len_a``, ``len_b``,
 ``len_n`` and ``len_d``) and three operands (A, B, D), each a bank, word address
 and slot id.
 
+Lengths must lie in 1 <= ``len_a`` <= MAX_WORDS + 2 and 1 <= ``len_n`` <=
+MAX_WORDS. lkb_mmarray raises ``ARR_CTL`` for a length outside that range
+instead of computing with it.
+
 ========  =========================================================================
 Opcode    Result
 ========  =========================================================================
@@ -386,8 +390,9 @@ Retirement
 
 ``retired_mask`` removes PEs from the ring by a bypass around their
 arithmetic and registers, and their iterations go to the remaining PEs in ring
-order. lkb_fmgr changes the mask only while the array is idle and always
-leaves at least one PE active.
+order. lkb_fmgr changes the mask only while the array is idle and retires at
+most four PEs (at most NUM_PE - 1 in the small builds), so the ring buffer is
+sized for NUM_PE - 4 active PEs in the full build.
 
 Two in flight
 ~~~~~~~~~~~~~

@@ -663,7 +663,7 @@ module lkb_dp_tb;
           int   len_a = long_a ? 2 * s : s + 1;
           big_t n;
           bit   beyond = actives[c] < NUM_PE - 4 && s > 64;
-          if (len_a > 255) continue;
+          if (len_a > MAX_WORDS + 2) continue;
           if (few_only ? i < sizes.size() - 2 : beyond) continue;
           n = rng.modulus(s);
           load_ctx(`LKB_CTX_N, n, s);
