@@ -177,13 +177,14 @@ def apply(row, workdir):
 
 def classify(log, code):
     """Killed only by the testbench's own checks or its cycle watchdog."""
-    results = re.findall(r"^\S*\s*(\d+) passed, (\d+) failed", log, re.M)
-    if code == 0 and results and all(int(f) == 0 for _, f in results):
-        return "survived"
+    results = re.findall(r"(\d+) passed, (\d+) failed", log)
     if results and any(int(f) > 0 for _, f in results):
         return "killed"
-    if re.search(r"Assertion failed|watchdog", log, re.I) and "%Error: Exiting due to" not in log:
+    # A bound assertion or the cycle watchdog stopped the simulation
+    if "%Error: Exiting due to" not in log and re.search(r"^Aborting\.\.\.|watchdog", log, re.M | re.I):
         return "killed"
+    if code == 0 and results:
+        return "survived"
     return "error"
 
 
