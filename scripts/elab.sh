@@ -10,7 +10,7 @@ export TMPDIR=/tmp
 macro_lib="${FLOW_HOME:?FLOW_HOME is not set}/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib"
 test -f "$macro_lib" || { echo "missing $macro_lib"; exit 1; }
 
-defines=$(grep -E '^\+define\+' "$filelist" | sed -e 's/^+define+/-D /' | tr '\n' ' ')
+defines=$( (grep -E '^\+define\+' "$filelist" || true) | sed -e 's/^+define+/-D /' | tr '\n' ' ')
 sources=$(grep -E '^rtl/' "$filelist" | grep -v '/models/' | tr '\n' ' ')
 
 yosys -q -l "$log" -p "

@@ -1,0 +1,164 @@
+Design review record
+====================
+
+The architecture was reviewed before design work by reviewers who had no part
+in it. They worked concrete cases through the plan (operations meeting on the
+same state, full queues, errors and resets in mid-operation) and recomputed
+its budgets. A second reading of the plan against the requirements added the
+cases R1 to R5. Each row gives the failing case, its severity, the fix and the
+test or run that covers it. "Not yet run" means the test exists in the test
+plan but has not been run on the design.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - With three PE stages after the quotient (partial products, tree,
+       accumulate), q_(k+2) resolves five cycles after q_k. The start spacing
+       becomes three and a 2,048-bit multiplication takes about 285 cycles.
+     - High
+     - Resolve from the upstream link, one product stage with both arrays and
+       the whole carry-save tree, and an accumulate stage whose register is the
+       link.
+     - ``test-datapath`` (quotient loop check: PE k+2 resolves exactly four
+       cycles after PE k); ``make synth-pe`` for the stage timing.
+   * - 2
+     - To-Montgomery with R^2 mod N as B read from MD while MD also streams Ñ
+       and N asks three words per cycle of a two-word bank.
+     - High
+     - MD carries modulus streams only. R mod N and R^2 mod N live in TB.
+       Every stream counts against its bank's budget.
+     - Bound bank-budget assertion in lkb_opmem's checker, active in every test
+       that includes lkb_opmem (``test-opmem``, ``test-top``).
+   * - 3
+     - An RSA-2048 CRT signature with dp and dq blinded by 64 bits takes about
+       370,000 cycles with one multiplication in flight, over the 360,000 limit.
+     - High
+     - The p and q chains run two multiplications in flight.
+     - ``test-top-perf`` (RSA-2048 and RSA-4096 with blinded exponents,
+       cycle counts against the limits).
+   * - 4
+     - A 1,056-bit key has 17-word primes, setup assumed the top bit of a prime
+       is set, and the two-word formal build could not run CRT.
+     - Medium
+     - The descriptor gives the bit lengths of N, p and q. Contexts start at
+       one word and setup starts from 2^(bitlen-1).
+     - ``test-top`` (1,056- and 2,080-bit RSA_CRT jobs, one-word primes in the
+       reduced build). The formal cover is not built yet.
+   * - 5
+     - A flipped bank or address select makes release copy p or m_p into the
+       output slot with success status. A flipped window index multiplies by the
+       wrong table entry. A dropped write leaves a stale value. None was checked.
+     - High
+     - Slot tags checked on every read stream. S is written to the output slot
+       and verified there. Release needs the operation count. The window decode
+       is duplicated.
+     - Fault-injection tests on selects, write enables and the window index
+       are not built yet.
+   * - 6
+     - A stuck partial-product gate in one PE is invisible to the layer parity
+       checks. Only the end check fires, no PE is named, every job aborts and the
+       engine locks. A stuck fix-bus bit retires one innocent PE after another.
+     - High
+     - Per-pass residue check in every PE names it. Ring buffer, feed and fix
+       bus alarms have their own sources and never retire.
+     - ``test-datapath`` (forced partial-product fault names its PE). Top-level
+       retirement tests are not built yet.
+   * - 7
+     - Zeroize during a job left it and eight queued jobs running on zeroed
+       keys, and a submission in the first cycle after reset raced the sweep.
+     - High
+     - Zeroize and lock stop the sequencer and cancel the running and queued
+       jobs with a status that is not an abort. The sweep owns every port and
+       submission is refused until it ends.
+     - ``test-regs`` and ``test-opmem`` (access in the first cycle after reset
+       and after the sweep); ``test-top`` (zeroize with a full queue).
+   * - 8
+     - A fault that the concurrent checks miss gives verification failures
+       that never count toward the lock. A double-bit error in release left half
+       of S readable next to a fault status.
+     - Medium
+     - A verification mismatch is an abort. Every ending other than success
+       clears the output slot before the completion, and the slot reads as zero
+       until then.
+     - ``test-fmgr`` (VERIFY aborts and counts toward the lock). Top-level
+       verification-failure tests are not built yet.
+   * - 9
+     - With eight jobs queued and one running, nine completions can be due
+       while the completion queue holds eight.
+     - Medium
+     - A job starts only when a completion entry is free for it.
+     - ``test-regs`` and ``test-top`` (full job queue with no completion read,
+       then reads).
+   * - 10
+     - 2,000 RSA-2048 jobs of about 300,000 cycles cannot run in the CI budget.
+     - Medium
+     - The recovery campaign is its own make target, restarting each run from
+       a saved model snapshot near its flip. CI runs a small sample.
+     - Not built yet.
+   * - 11
+     - A reduced layout build with flops for memories passes 40,000 cells and
+       never times the SRAM path.
+     - Medium
+     - The layout build keeps the real macros with two PEs, or goes unit by
+       unit from one configuration.
+     - Not built yet.
+
+Second reading
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A flipped iteration counter starts the fix pass after s+2 iterations
+       instead of s+3. The result is off by a factor of 2^32, which is 1 modulo
+       2^16-1, so every residue check passes and MODEXP releases it.
+     - High
+     - Duplicated iteration and word counters in the array, compared every
+       cycle, and a count check of iterations and result words before the last
+       word leaves (ARR_CTL).
+     - Not yet run as a fault-injection test.
+   * - R2
+     - One flip in the exponent word, after SECDED, changes a window in both
+       decoders at once. The job length register has the same weakness.
+     - High
+     - Each exponent row is read twice into separate registers feeding the two
+       decoders. The job lengths are held twice and compared, and the expected
+       operation count comes from the second copy.
+     - Not yet run as a fault-injection test.
+   * - R3
+     - After a lock or zeroize, a completed signature reads as zeros with OKAY,
+       because its slot is still open while the sweep cleared it.
+     - Medium
+     - Every output region closes when a sweep starts, and the slot state is
+       checked on every read beat.
+     - ``test-regs`` (output region closed by the sweep, beat by beat).
+   * - R4
+     - A permanent fault in lkb_fadd also fails the clear of the output slot,
+       so an aborted job never completes or keeps raising the abort counter.
+     - High
+     - The output slot is cleared by lkb_opmem's slot-clear writer, outside
+       lkb_fadd and the retry path.
+     - ``test-opmem`` (slot-clear writer). The top-level case is not built yet.
+   * - R5
+     - One flipped bit in a stored slot tag fails every retry of every
+       operation that reads that slot, so the job aborts.
+     - Medium
+     - Slot tags are stored with SECDED, corrected on read and written back.
+     - ``test-datapath`` tag tests are not built yet.
