@@ -64,5 +64,6 @@ package lkb_tb_pkg;
   `include "lkb_scoreboard.svh"
   `include "lkb_env.svh"
   `include "lkb_tests.svh"
+  `include "lkb_fault_tests.svh"
 
 endpackage

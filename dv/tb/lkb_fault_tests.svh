@@ -1,0 +1,881 @@
+// Fault injection and recovery tests of the whole engine
+
+typedef enum int {
+  FI_NONE,
+  FI_PE_LINK,
+  FI_PE_A,
+  FI_PE_B,
+  FI_FIX_WORD,
+  FI_ARR_ITER,
+  FI_FADD_CARRY,
+  FI_FADD_A_ROW,
+  FI_FADD_DST,
+  FI_FADD_PEND_DST,
+  FI_SEQ_EA,
+  FI_SEQ_TAB,
+  FI_SEQ_LEN,
+  FI_TAG_CODE,
+  FI_BANK_WE,
+  FI_BANK_ROW
+} lkb_fault_kind;
+
+// pe also selects the element of an array register (the exponent rows)
+typedef struct {
+  lkb_fault_kind kind;
+  int pe;
+  int index;
+} lkb_fault_target;
+
+// Shared with the bound injector module
+class lkb_fault_ctl;
+  static bit [`LKB_OP_W-1:0] trace[$];
+  static int completions;
+
+  static bit armed;
+  static bit fired;
+  static bit stuck;
+  static bit stuck_value;
+  static bit after_e_read;
+  static int at_issue = -1;
+  static int delay;
+  static lkb_fault_target first;
+  static longint unsigned fired_cycle;
+
+  static bit second_flip;
+  static bit second_fired;
+  static int second_delay;
+  static lkb_fault_target second;
+
+  static bit hold_second;
+  static bit second_value;
+  static bit scan_request;
+  static bit learn_zero;
+  static bit [`LKB_CODE_W-1:0] zero_code;
+  static int bank_dirty[`LKB_NUM_BANKS];
+
+  static function void clear();
+    armed = 0;
+    fired = 0;
+    stuck = 0;
+    stuck_value = 0;
+    after_e_read = 0;
+    at_issue = -1;
+    delay = 0;
+    first = '{FI_NONE, 0, 0};
+    second_flip = 0;
+    second_fired = 0;
+    second_delay = 0;
+    second = '{FI_NONE, 0, 0};
+    hold_second = 0;
+    second_value = 0;
+  endfunction
+endclass
+
+// One issued operation of a recorded trace
+class lkb_traced_op;
+  bit [`LKB_OPC_W-1:0] opcode;
+  bit chain;
+  bit [`LKB_CTX_W-1:0] ctx;
+  bit [`LKB_SLOT_W-1:0] dst_slot;
+  bit [`LKB_BANK_W-1:0] dst_bank;
+
+  function new(bit [`LKB_OP_W-1:0] desc);
+    bit [`LKB_OPND_W-1:0] dst = desc[`LKB_OP_DST];
+    opcode = desc[`LKB_OP_CODE];
+    chain = desc[`LKB_OP_CHAIN];
+    ctx = desc[`LKB_OP_CTX];
+    dst_slot = dst[`LKB_OPND_SLOT];
+    dst_bank = dst[`LKB_OPND_BANK];
+  endfunction
+
+  function bit is_mm();
+    return opcode == `LKB_OP_MM;
+  endfunction
+
+  function bit is_vector();
+    return opcode >= `LKB_OP_ADD;
+  endfunction
+endclass
+
+class lkb_fault_tests extends lkb_tests;
+  lkb_traced_op ops[$];
+
+  function new(lkb_env env, string cases_dir);
+    super.new(env, cases_dir);
+  endfunction
+
+  // Trace of the last clean job
+
+  function void keep_trace();
+    ops.delete();
+    foreach (lkb_fault_ctl::trace[i]) begin
+      lkb_traced_op op = new(lkb_fault_ctl::trace[i]);
+      ops.push_back(op);
+      if ($test$plusargs("TRACE"))
+        $display(
+            "trace %0d: opcode %0d chain %0d ctx %0d dst bank %0d slot %0d",
+            i,
+            op.opcode,
+            op.chain,
+            op.ctx,
+            op.dst_bank,
+            op.dst_slot
+        );
+    end
+  endfunction
+
+  function int last_table_write();
+    int found = -1;
+    foreach (ops[i])
+    if (ops[i].dst_slot >= `LKB_SLOT_TAB0 && ops[i].dst_slot < `LKB_SLOT_MOD) found = i;
+    return found;
+  endfunction
+
+  function int first_output_write();
+    foreach (ops[i]) if (ops[i].dst_slot == `LKB_SLOT_HB) return i;
+    return -1;
+  endfunction
+
+  // The n-th (from 0) multiplication at or after an issue index
+  function int nth_mm_after(int start, int n);
+    int count = 0;
+    for (int i = (start < 0 ? 0 : start); i < ops.size(); i++) begin
+      if (!ops[i].is_mm()) continue;
+      if (count == n) return i;
+      count++;
+    end
+    return -1;
+  endfunction
+
+  // The last multiplication before the n-th (from 0) table entry is stored
+  function int precompute_mm(int n);
+    int count = 0;
+    int last_mm = -1;
+    foreach (ops[i]) begin
+      if (ops[i].is_mm()) last_mm = i;
+      if (ops[i].dst_slot < `LKB_SLOT_TAB0 || ops[i].dst_slot >= `LKB_SLOT_MOD) continue;
+      if (count == n) return last_mm;
+      count++;
+    end
+    return -1;
+  endfunction
+
+  function int nth_vector_after(int start, int n);
+    int count = 0;
+    for (int i = (start < 0 ? 0 : start); i < ops.size(); i++) begin
+      if (!ops[i].is_vector() || ops[i].opcode == `LKB_OP_CMP) continue;
+      if (count == n) return i;
+      count++;
+    end
+    return -1;
+  endfunction
+
+  function int nth_ctx_mm_after(int start, bit [`LKB_CTX_W-1:0] ctx, int n);
+    int count = 0;
+    for (int i = (start < 0 ? 0 : start); i < ops.size(); i++) begin
+      if (!ops[i].is_mm() || ops[i].ctx != ctx) continue;
+      if (count == n) return i;
+      count++;
+    end
+    return -1;
+  endfunction
+
+  function bit found(int index, string what);
+    lkb_report::check(index >= 0, {"no injection point in the clean trace: ", what});
+    return index >= 0;
+  endfunction
+
+  // Injection control
+
+  function lkb_fault_target target(lkb_fault_kind kind, int pe, int index);
+    lkb_fault_target made;
+    made.kind = kind;
+    made.pe = pe;
+    made.index = index;
+    return made;
+  endfunction
+
+  function void arm_flip(lkb_fault_target first, int at_issue, int delay);
+    lkb_fault_ctl::clear();
+    lkb_fault_ctl::first = first;
+    lkb_fault_ctl::at_issue = at_issue;
+    lkb_fault_ctl::delay = delay;
+    lkb_fault_ctl::armed = 1;
+  endfunction
+
+  function void arm_stuck(lkb_fault_target first, bit value, int at_issue, int delay);
+    arm_flip(first, at_issue, delay);
+    lkb_fault_ctl::stuck = 1;
+    lkb_fault_ctl::stuck_value = value;
+  endfunction
+
+  task disarm();
+    lkb_fault_ctl::armed = 0;
+    repeat (4) @(env.ctl.cb);
+  endtask
+
+  task expect_fired(string what);
+    lkb_report::check(lkb_fault_ctl::fired, {what, ": the fault was never injected"});
+    if (lkb_fault_ctl::fired)
+      $display(
+          "%s: injected %s pe %0d bit %0d at cycle %0d",
+          what,
+          lkb_fault_ctl::first.kind.name(),
+          lkb_fault_ctl::first.pe,
+          lkb_fault_ctl::first.index,
+          lkb_fault_ctl::fired_cycle
+      );
+  endtask
+
+  // Error log
+
+  task read_log(output bit [63:0] entries[$]);
+    bit [31:0] count;
+    entries.delete();
+    env.read_reg(`LKB_REG_ELOG_STATUS, count);
+    for (int i = 0; i < count[4:0]; i++) begin
+      bit [31:0] low;
+      bit [31:0] high;
+      env.write_reg(`LKB_REG_ELOG_SEL, i);
+      env.read_reg(`LKB_REG_ELOG_DATA0, low);
+      env.read_reg(`LKB_REG_ELOG_DATA1, high);
+      entries.push_back({high, low});
+    end
+  endtask
+
+  function int count_action(bit [63:0] entries[$], bit [2:0] action);
+    int count = 0;
+    foreach (entries[i]) if (entries[i][`LKB_ELOG_ACT] == action) count++;
+    return count;
+  endfunction
+
+  task show_log(string what);
+    $display("%s: error log", what);
+    env.dump_error_log();
+  endtask
+
+  // Jobs whose outcome may be a recovery or a fault
+
+  task prepare(lkb_job job);
+    env.model.predict(job);
+    env.load_inputs(job);
+  endtask
+
+  // Completes the oldest pending job. A status in allowed other than the
+  // model's own is taken as that job's expectation, so that the scoreboard
+  // then checks the region as closed.
+  task finish(lkb_job job, bit [7:0] allowed[$], string what);
+    bit [31:0] head0;
+    bit [31:0] head1;
+    env.wait_completion(head0, head1);
+    if (!head0[31]) return;
+    env.write_reg(`LKB_REG_CQ_POP, 32'd1);
+    if (head0[23:16] != job.exp_status) begin
+      foreach (allowed[i]) if (allowed[i] == head0[23:16]) job.exp_status = head0[23:16];
+    end
+    // Retries and retirements change the cycle count, so only clean jobs
+    // take part in the same-lengths, same-count check
+    env.board.shape_cycles.delete();
+    env.board.completed(head0, head1);
+    env.board.shape_cycles.delete();
+    $display("%s: completed with status 0x%02x after %0d cycles", what, head0[23:16], head1);
+    env.read_output(int'(job.io_slot), lkb_env::output_words(job.nbits), what);
+  endtask
+
+  task run_faulted(lkb_job job, bit [7:0] allowed[$], string what);
+    prepare(job);
+    env.submit_ok(job);
+    finish(job, allowed, what);
+  endtask
+
+  // A clean job of the same shape, for the trace
+  task run_clean(lkb_job job);
+    env.run_one(job);
+    keep_trace();
+  endtask
+
+  task expect_regs_after(string what, int aborts, bit [31:0] retired);
+    env.expect_reg(`LKB_REG_ABORT_COUNT, 32'hFF, 32'(aborts), {what, ": ABORT_COUNT"});
+    env.expect_reg(`LKB_REG_RETIRED, 32'hFFFF_FFFF, retired, {what, ": RETIRED"});
+  endtask
+
+  function lkb_job exp_job(lkb_key modulus, int io_slot);
+    return job(`LKB_JOB_MODEXP, modulus, 0, io_slot);
+  endfunction
+
+  // Transient faults, one per domain, each recovered by a retry
+
+  task transient(string what, lkb_job faulted, lkb_fault_target first, int at_issue, int delay,
+                 int expected_retries = 1);
+    bit [63:0] entries[$];
+    bit [ 7:0] allowed[$];
+    if (!found(at_issue, what)) return;
+    arm_flip(first, at_issue, delay);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    read_log(entries);
+    lkb_report::check(count_action(entries, `LKB_ACT_RETRY) >= expected_retries, $sformatf(
+                      "%s: %0d RETRY entries in the error log, at least %0d expected",
+                      what,
+                      count_action(
+                          entries, `LKB_ACT_RETRY
+                      ),
+                      expected_retries
+                      ));
+    lkb_report::check(count_action(entries, `LKB_ACT_RETIRE) == 0 && count_action(
+                      entries, `LKB_ACT_ABORT) == 0, {
+                      what, ": retire or abort entry after a transient fault"});
+    if (faulted.status != `LKB_STAT_OK || count_action(entries, `LKB_ACT_RETRY) < expected_retries)
+      show_log(what);
+    expect_regs_after(what, 0, 0);
+  endtask
+
+  task test_transient(string domain);
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_key signer = key("0256_a");
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    env.load_key(signer, 1);
+    case (domain)
+      "precompute": begin
+        run_clean(exp_job(modulus, 0));
+        transient("flip in the window precompute", exp_job(modulus, 1), target(FI_PE_LINK, 1, 7),
+                  precompute_mm(4), 6);
+      end
+      "exponent": begin
+        run_clean(exp_job(modulus, 0));
+        transient("flip in the exponentiation", exp_job(modulus, 1), target(FI_PE_LINK, 2, 19),
+                  nth_mm_after(last_table_write() + 1, 12), 8);
+      end
+      "verify": begin
+        run_clean(crt_job(signer, 1, 0, signer.m));
+        transient("flip in the verification", crt_job(signer, 1, 1, rand_below(signer.n)), target(
+                  FI_PE_LINK, 0, 3), nth_ctx_mm_after(first_output_write(), `LKB_CTX_N, 2), 6);
+      end
+      "fix": begin
+        run_clean(exp_job(modulus, 0));
+        transient("flip in the fix pass", exp_job(modulus, 1), target(FI_FIX_WORD, 0, 9),
+                  nth_mm_after(last_table_write() + 1, 7), 0);
+      end
+      "fadd": begin
+        run_clean(exp_job(modulus, 0));
+        transient("flip in an lkb_fadd operation", exp_job(modulus, 1), target(FI_FADD_A_ROW, 0, 4),
+                  nth_vector_after(last_table_write() + 1, 0), 7);
+      end
+      default: begin
+        run_clean(exp_job(modulus, 0));
+        transient_retry(exp_job(modulus, 1), nth_mm_after(last_table_write() + 1, 9));
+      end
+    endcase
+  endtask
+
+  // Second flip while the first retry runs, at another PE so that no PE is retired
+  task transient_retry(lkb_job faulted, int at_issue);
+    string what = "second flip during the retry";
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$];
+    if (!found(at_issue, what)) return;
+    arm_flip(target(FI_PE_LINK, 1, 11), at_issue, 6);
+    lkb_fault_ctl::second_flip = 1;
+    lkb_fault_ctl::second = target(FI_PE_LINK, 2, 23);
+    lkb_fault_ctl::second_delay = 10;
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    lkb_report::check(lkb_fault_ctl::second_fired, {what, ": the second flip was never injected"});
+    disarm();
+    read_log(entries);
+    lkb_report::check(
+        count_action(entries, `LKB_ACT_RETRY) >= 2, $sformatf(
+        "%s: %0d RETRY entries, two expected", what, count_action(entries, `LKB_ACT_RETRY)));
+    lkb_report::check(count_action(entries, `LKB_ACT_RETIRE) == 0 && count_action(
+                      entries, `LKB_ACT_ABORT) == 0, {
+                      what, ": retire or abort entry after two transient faults"});
+    if (faulted.status != `LKB_STAT_OK) show_log(what);
+    expect_regs_after(what, 0, 0);
+  endtask
+
+  // Permanent partial-product operand faults retire their PE
+
+  task test_retire(bit second_pe);
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_job first;
+    lkb_job later;
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$];
+    bit retired_one = 0;
+    bit retired_two = 0;
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+
+    // PE 1: a_i bit 3 stuck at 1 for the rest of the test
+    arm_stuck(target(FI_PE_A, 1, 3), 1, -1, 0);
+    first = exp_job(modulus, 0);
+    run_faulted(first, allowed, "a_i bit stuck in PE 1");
+    expect_fired("a_i bit stuck in PE 1");
+    read_log(entries);
+    foreach (entries[i])
+      if (entries[i][`LKB_ELOG_ACT] == `LKB_ACT_RETIRE && entries[i][`LKB_ELOG_PE] == 1)
+        retired_one = 1;
+    lkb_report::check(retired_one, "no RETIRE entry naming PE 1");
+    env.expect_reg(`LKB_REG_RETIRED, 32'hFFFF_FFFF, 32'h2, "RETIRED after the PE 1 fault");
+    env.expect_reg(`LKB_REG_ABORT_COUNT, 32'hFF, 0, "ABORT_COUNT after the PE 1 retirement");
+    if (!retired_one) show_log("PE 1 stuck");
+
+    // Later jobs run on the other PEs with the fault still there
+    later = exp_job(modulus, 1);
+    run_faulted(later, allowed, "job after the PE 1 retirement");
+    if (!second_pe) begin
+      env.run_one(job(`LKB_JOB_MONTMUL, modulus, 0, 2));
+      env.expect_reg(`LKB_REG_RETIRED, 32'hFFFF_FFFF, 32'h2, "RETIRED after later jobs");
+      disarm();
+      return;
+    end
+
+    // PE 2 fails too: b_j bit 17 stuck at 0 on top of the PE 1 fault
+    disarm();
+    arm_stuck(target(FI_PE_B, 2, 17), 0, -1, 0);
+    lkb_fault_ctl::second = target(FI_PE_A, 1, 3);
+    lkb_fault_ctl::hold_second = 1;
+    lkb_fault_ctl::second_value = 1;
+    later = exp_job(modulus, 3);
+    run_faulted(later, allowed, "b_j bit stuck in PE 2 after PE 1 was retired");
+    read_log(entries);
+    foreach (entries[i])
+      if (entries[i][`LKB_ELOG_ACT] == `LKB_ACT_RETIRE && entries[i][`LKB_ELOG_PE] == 2)
+        retired_two = 1;
+    lkb_report::check(retired_two, "no RETIRE entry naming PE 2");
+    env.expect_reg(`LKB_REG_RETIRED, 32'hFFFF_FFFF, 32'h6, "RETIRED after the PE 2 fault");
+    env.expect_reg(`LKB_REG_ABORT_COUNT, 32'hFF, 0, "ABORT_COUNT after two retirements");
+    if (!retired_two) show_log("PE 2 stuck");
+    run_faulted(exp_job(modulus, 0), allowed, "job after the PE 2 retirement");
+    disarm();
+  endtask
+
+  // A stuck fix-bus bit aborts and retires nothing
+
+  task test_fixbus();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_job faulted;
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$];
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    arm_stuck(target(FI_FIX_WORD, 0, 0), 0, -1, 0);
+    faulted = exp_job(modulus, 0);
+    prepare(faulted);
+    faulted.exp_status = `LKB_STAT_FAULT;
+    env.submit_ok(faulted);
+    finish(faulted, allowed, "fix bus bit 0 stuck at 0");
+    disarm();
+    read_log(entries);
+    lkb_report::check(count_action(entries, `LKB_ACT_ABORT) != 0,
+                      "fix bus fault: no ABORT entry in the error log");
+    lkb_report::check(count_action(entries, `LKB_ACT_RETIRE) == 0,
+                      "fix bus fault retired a PE in the error log");
+    expect_regs_after("fix bus fault", 1, 0);
+    show_log("fix bus");
+    env.run_one(job(`LKB_JOB_MONTMUL, modulus, 0, 1));
+  endtask
+
+  // Backdoor look at the banks after a sweep
+
+  task scan_banks();
+    int polls = 0;
+    lkb_fault_ctl::scan_request = 1;
+    while (lkb_fault_ctl::scan_request && polls < 10) begin
+      @(env.ctl.cb);
+      polls++;
+    end
+    lkb_report::check(!lkb_fault_ctl::scan_request, "bank scan did not run");
+  endtask
+
+  // Every row of every bank holds the sweep's code for zero
+  task expect_swept(string what);
+    scan_banks();
+    for (int bank = 0; bank < `LKB_NUM_BANKS; bank++)
+      lkb_report::check(
+          lkb_fault_ctl::bank_dirty[bank] == 0, $sformatf(
+          "%s: %0d rows of bank %0d not zero", what, lkb_fault_ctl::bank_dirty[bank], bank));
+  endtask
+
+  // The sweep after reset gives the code of zero; the window shows it as zero
+  task learn_zero_code();
+    lkb_fault_ctl::learn_zero = 1;
+    expect_swept("sweep after reset");
+    check_inputs_zero(0, 4);
+  endtask
+
+  // Repeated aborts, the lock, and the sweep of the keys
+
+  task abort_job(lkb_key modulus, int io_slot, string what);
+    lkb_job faulted = exp_job(modulus, io_slot);
+    bit [7:0] allowed[$];
+    prepare(faulted);
+    faulted.exp_status = `LKB_STAT_FAULT;
+    arm_stuck(target(FI_FADD_CARRY, 0, 0), 1, -1, 0);
+    env.submit_ok(faulted);
+    finish(faulted, allowed, what);
+    disarm();
+  endtask
+
+  task test_abort_lock();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_job opened;
+    bit [31:0] status;
+    bit [1:0] resp;
+    env.start(1);
+    learn_zero_code();
+    env.probe_percent = 20;
+    env.write_reg(`LKB_REG_ABORT_THRESH, 2);
+    env.set_int_en(2);
+    env.load_key(modulus, 0);
+    env.load_key(key("0064_a"), 1);
+
+    // An OK result that the lock must close
+    opened = job(`LKB_JOB_MONTMUL, modulus, 0, 3);
+    env.run_one(opened);
+
+    abort_job(modulus, 0, "first abort");
+    expect_regs_after("first abort", 1, 0);
+    env.read_reg(`LKB_REG_STATUS, status);
+    lkb_report::check(!status[2], "locked after one abort with ABORT_THRESH 2");
+
+    abort_job(modulus, 1, "second abort");
+    repeat (50) @(env.ctl.cb);
+    env.board.flush();
+    env.read_reg(`LKB_REG_STATUS, status);
+    lkb_report::check(status[2], $sformatf("STATUS 0x%08x: not locked at ABORT_THRESH", status));
+    env.expect_reg(`LKB_REG_INT_STATUS, 32'h2, 32'h2, "INT_STATUS.LOCK");
+    env.reg_write(`LKB_REG_JOB_SUBMIT, 1, resp);
+    lkb_report::check(resp == RESP_SLVERR, "submit accepted while locked");
+    env.wait_sweep();
+    env.expect_reg(`LKB_REG_ABORT_COUNT, 32'hFF, 2, "ABORT_COUNT at the lock");
+    expect_swept("sweep after the lock");
+    check_inputs_zero(0, 8);
+    check_inputs_zero(3, 4);
+    for (int slot = 0; slot < 4; slot++) env.read_output(slot, 4, "after the lock");
+    env.reg_write(`LKB_REG_JOB_SUBMIT, 1, resp);
+    lkb_report::check(resp == RESP_SLVERR, "submit accepted while locked after the sweep");
+  endtask
+
+  // Abort while the result is written to the output region
+  task test_abort_release();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_job faulted;
+    bit [7:0] allowed[$];
+    int at_issue;
+    env.start();
+    env.probe_percent = 30;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+    at_issue = first_output_write();
+    if (!found(at_issue, "write of the output region")) return;
+    faulted = exp_job(modulus, 0);
+    prepare(faulted);
+    faulted.exp_status = `LKB_STAT_FAULT;
+    arm_stuck(target(FI_FADD_CARRY, 0, 0), 1, at_issue, 0);
+    env.submit_ok(faulted);
+    finish(faulted, allowed, "fault during release");
+    expect_fired("fault during release");
+    disarm();
+    expect_regs_after("fault during release", 1, 0);
+    env.read_output(0, 4, "after the release abort");
+    env.run_one(exp_job(modulus, 0));
+  endtask
+
+  // Second reading cases
+
+  // R1: iteration counter one step ahead
+  task test_r1_iter();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_job faulted;
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$] = '{`LKB_STAT_FAULT};
+    int at_issue;
+    env.start();
+    env.probe_percent = 30;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+    at_issue = nth_mm_after(last_table_write() + 1, 5);
+    if (!found(at_issue, "exponentiation multiplication")) return;
+    arm_flip(target(FI_ARR_ITER, 0, 0), at_issue, 4);
+    faulted = exp_job(modulus, 1);
+    run_faulted(faulted, allowed, "R1 iteration counter");
+    expect_fired("R1 iteration counter");
+    disarm();
+    read_log(entries);
+    lkb_report::check(entries.size() != 0, "R1: iteration counter flip raised no alarm");
+    show_log("R1");
+  endtask
+
+  // R2: exponent row after its read, and a job length register
+  task test_r2(bit length);
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_job faulted;
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$] = '{`LKB_STAT_FAULT};
+    int at_issue;
+    string what = length ? "R2 job length register" : "R2 exponent row";
+    env.start();
+    env.probe_percent = 30;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+    at_issue = nth_mm_after(last_table_write() + 1, 3);
+    if (!found(at_issue, "exponentiation multiplication")) return;
+    if (length) arm_flip(target(FI_SEQ_LEN, 0, 0), at_issue, 5);
+    else begin
+      // The exponent row is read once, before the first window
+      arm_flip(target(FI_SEQ_EA, 0, 9), -1, 2);
+      lkb_fault_ctl::after_e_read = 1;
+    end
+    faulted = exp_job(modulus, 1);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    read_log(entries);
+    if (length)
+      lkb_report::check(entries.size() != 0, "R2: job length register flip raised no alarm");
+    show_log(what);
+  endtask
+
+  // R3: a zeroize closes an open output region
+  task test_r3();
+    lkb_key modulus = modulus_key(96, 20);
+    lkb_job done_job;
+    word_q_t words;
+    bit [1:0] resp[$];
+    bit ok = 1;
+    env.start();
+    env.load_key(modulus, 0);
+    done_job = job(`LKB_JOB_MONTMUL, modulus, 0, 2);
+    env.run_one(done_job);
+    env.window_read(lkb_env::io_base(2) + int'(`LKB_IO_OFF_OUT), 3, words, resp);
+    foreach (resp[i]) if (resp[i] != RESP_OKAY) ok = 0;
+    lkb_report::check(ok, "R3: completed output region not readable before the zeroize");
+    env.write_reg(`LKB_REG_CTRL, 1);
+    env.board.flush();
+    env.read_output(2, 3, "R3 during the sweep");
+    env.wait_sweep();
+    env.read_output(2, 3, "R3 after the sweep");
+    env.window_read(lkb_env::io_base(2) + int'(`LKB_IO_OFF_OUT), 3, words, resp);
+    ok = 1;
+    foreach (resp[i]) if (resp[i] != RESP_SLVERR || words[i] != 0) ok = 0;
+    lkb_report::check(ok, "R3: output region readable after the zeroize");
+  endtask
+
+  // R4: a permanent carry-chain fault aborts exactly once
+  task test_r4();
+    lkb_key modulus = modulus_key(128, 64);
+    bit [31:0] head0;
+    int completions;
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    completions = lkb_fault_ctl::completions;
+    abort_job(modulus, 0, "R4 carry chain stuck");
+    arm_stuck(target(FI_FADD_CARRY, 0, 0), 1, -1, 0);
+    repeat (20000) @(env.ctl.cb);
+    disarm();
+    lkb_report::check(lkb_fault_ctl::completions == completions + 1, $sformatf(
+                      "R4: %0d completions for one job", lkb_fault_ctl::completions - completions));
+    env.read_reg(`LKB_REG_CQ_HEAD0, head0);
+    lkb_report::check(!head0[31], $sformatf("R4: a second record 0x%08x", head0));
+    expect_regs_after("R4", 1, 0);
+    env.read_output(0, 4, "R4");
+  endtask
+
+  // R5: one flipped bit in the stored tag of N after the precompute
+  task test_r5();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_job faulted;
+    bit [7:0] allowed[$];
+    int at_issue;
+    env.start();
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+    at_issue = nth_mm_after(last_table_write() + 1, 0);
+    if (!found(at_issue, "first multiplication after the precompute")) return;
+    arm_flip(target(FI_TAG_CODE, 0, int'(`LKB_SLOT_MOD) * 22 + 5), at_issue, 1);
+    faulted = exp_job(modulus, 1);
+    run_faulted(faulted, allowed, "R5 slot tag bit");
+    expect_fired("R5 slot tag bit");
+    disarm();
+    expect_regs_after("R5", 0, 0);
+  endtask
+
+  // Selects, write enables and the window index during MODEXP and release
+
+  task test_selects();
+    lkb_key modulus = modulus_key(128, 64);
+    bit [7:0] allowed[$] = '{`LKB_STAT_FAULT};
+    lkb_fault_target targets[$];
+    int points[$];
+    int delays[$];
+    string names[$];
+    int exp_point;
+    int out_point;
+    env.start();
+    env.probe_percent = 30;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+    exp_point = nth_mm_after(last_table_write() + 1, 6);
+    out_point = first_output_write();
+    if (!found(exp_point, "exponentiation") || !found(out_point, "release")) return;
+
+    // On the release the bank flip uses bit 19 (HB becomes TB), because bit 18
+    // gives code 7, which no bank has and which the opmem checker stops on
+    targets = '{
+        target(FI_FADD_PEND_DST, 0, 18),
+        target(FI_FADD_PEND_DST, 0, 19),
+        target(FI_FADD_PEND_DST, 0, 8),
+        target(FI_BANK_WE, 0, 0),
+        target(FI_BANK_WE, 0, 1),
+        target(FI_BANK_ROW, 0, 1),
+        target(FI_SEQ_TAB, 0, 0),
+        target(FI_SEQ_TAB, 0, 2),
+        target(FI_FADD_DST, 0, 7),
+        target(FI_FADD_DST, 0, 19),
+        target(FI_BANK_WE, 0, 0),
+        target(FI_BANK_ROW, 0, 0)
+    };
+    points = '{
+        exp_point,
+        exp_point,
+        exp_point,
+        exp_point,
+        exp_point,
+        exp_point,
+        exp_point,
+        exp_point,
+        out_point,
+        out_point,
+        out_point,
+        out_point
+    };
+    delays = '{20, 20, 20, 20, 20, 20, 2, 2, 0, 0, 0, 0};
+    names = '{
+        "bank select bit 0 of a product",
+        "bank select bit 1 of a product",
+        "address bit 2 of a product",
+        "write enable, even word",
+        "write enable, odd word",
+        "row select bit 1",
+        "window index bit 0",
+        "window index bit 2",
+        "release address bit 1",
+        "release bank select bit 1",
+        "release write enable",
+        "release row select bit 0"
+    };
+    foreach (targets[i]) begin
+      lkb_job faulted = exp_job(modulus, i % 4);
+      arm_flip(targets[i], points[i], delays[i]);
+      run_faulted(faulted, allowed, names[i]);
+      expect_fired(names[i]);
+      disarm();
+      report_alarms(names[i], faulted);
+    end
+    env.run_one(exp_job(modulus, 0));
+  endtask
+
+  // Whether a flip that changed nothing visible was caught or masked cannot be
+  // told apart here, so the count of alarms is printed for the review
+  task report_alarms(string what, lkb_job faulted);
+    bit [31:0] count;
+    env.read_reg(`LKB_REG_ELOG_STATUS, count);
+    $display("%s: status 0x%02x, %0d error log entries so far", what, faulted.status, count[4:0]);
+  endtask
+
+  // Release of RSA_CRT, where the verification reads S back from the output region
+  task test_selects_crt();
+    lkb_key signer = key("0256_a");
+    bit [7:0] allowed[$] = '{`LKB_STAT_FAULT, `LKB_STAT_VERIFY};
+    lkb_fault_target targets[$];
+    string names[$];
+    int out_point;
+    env.start();
+    env.probe_percent = 30;
+    env.load_key(signer, 0);
+    run_clean(crt_job(signer, 0, 0, signer.m));
+    out_point = first_output_write();
+    if (!found(out_point, "write of S")) return;
+    targets = '{
+        target(FI_FADD_DST, 0, 7),
+        target(FI_FADD_DST, 0, 19),
+        target(FI_BANK_WE, 0, 0),
+        target(FI_BANK_ROW, 0, 0)
+    };
+    names = '{"S address bit 1", "S bank select bit 1", "S write enable", "S row select bit 0"};
+    foreach (targets[i]) begin
+      lkb_job faulted = crt_job(signer, 0, i % 4, rand_below(signer.n));
+      arm_flip(targets[i], out_point, 0);
+      run_faulted(faulted, allowed, names[i]);
+      expect_fired(names[i]);
+      disarm();
+      report_alarms(names[i], faulted);
+    end
+  endtask
+
+  // Reset in mid-job zeroizes working memory
+
+  task test_reset_sweep();
+    lkb_key modulus = modulus_key(env.max_bits, 32 * env.max_words + 64);
+    lkb_job running;
+    int polls = 0;
+    env.start();
+    learn_zero_code();
+    env.load_key(modulus, 0);
+    running = exp_job(modulus, 0);
+    prepare(running);
+    env.submit_ok(running);
+    while (lkb_fault_ctl::trace.size() < 40 && polls < 200000) begin
+      @(env.ctl.cb);
+      polls++;
+    end
+    lkb_report::check(lkb_fault_ctl::trace.size() >= 40, "job did not reach 40 operations");
+    scan_banks();
+    for (int bank = 0; bank < `LKB_NUM_BANKS; bank++)
+      $display(
+          "before reset: bank %0d has %0d rows unlike zero", bank, lkb_fault_ctl::bank_dirty[bank]
+      );
+    lkb_report::check(
+        lkb_fault_ctl::bank_dirty[0] + lkb_fault_ctl::bank_dirty[1] != 0 &&
+                          lkb_fault_ctl::bank_dirty[`LKB_BANK_HB] != 0,
+        "working banks and HB empty before the reset, the check would prove nothing");
+    env.reset(4);
+    env.wait_sweep();
+    expect_swept("sweep after a reset in mid-job");
+    check_inputs_zero(0, 8);
+    for (int slot = 0; slot < 4; slot++) env.read_output(slot, 4, "after the reset");
+  endtask
+
+  task run(string name);
+    case (name)
+      "transient_precompute": test_transient("precompute");
+      "transient_exponent": test_transient("exponent");
+      "transient_verify": test_transient("verify");
+      "transient_fix": test_transient("fix");
+      "transient_fadd": test_transient("fadd");
+      "transient_retry": test_transient("retry");
+      "retire": test_retire(0);
+      "retire_second": test_retire(1);
+      "fixbus": test_fixbus();
+      "abort_lock": test_abort_lock();
+      "abort_release": test_abort_release();
+      "r1_iter": test_r1_iter();
+      "r2_exponent": test_r2(0);
+      "r2_length": test_r2(1);
+      "r3_sweep": test_r3();
+      "r4_fadd": test_r4();
+      "r5_tag": test_r5();
+      "selects": test_selects();
+      "selects_crt": test_selects_crt();
+      "reset_sweep": test_reset_sweep();
+      default: super.run(name);
+    endcase
+  endtask
+endclass
