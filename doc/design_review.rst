@@ -62,8 +62,11 @@ Architecture review
      - Slot tags checked on every read stream. S is written to the output slot
        and verified there. Release needs the operation count. The window decode
        is duplicated.
-     - Fault-injection tests on selects, write enables and the window index
-       are not built yet.
+     - ``test-top-fault``: ``selects`` (MODEXP) and ``selects_crt`` flip the
+       bank and address selects, write enables and row selects of the release
+       write, and the window index.
+       Every MODEXP and MONTMUL release now reads the output region back and
+       compares it before the region opens.
    * - 6
      - A stuck partial-product gate in one PE is invisible to the layer parity
        checks. Only the end check fires, no PE is named, every job aborts and the
@@ -71,8 +74,8 @@ Architecture review
      - High
      - Per-pass residue check in every PE names it. Ring buffer, feed and fix
        bus alarms have their own sources and never retire.
-     - ``test-datapath`` (forced partial-product fault names its PE). Top-level
-       retirement tests are not built yet.
+     - ``test-datapath`` (forced partial-product fault names its PE);
+       ``test-top-fault``: ``retire``, ``retire_second`` and ``fixbus``.
    * - 7
      - Zeroize during a job left it and eight queued jobs running on zeroed
        keys, and a submission in the first cycle after reset raced the sweep.
@@ -90,8 +93,9 @@ Architecture review
      - A verification mismatch is an abort. Every ending other than success
        clears the output slot before the completion, and the slot reads as zero
        until then.
-     - ``test-fmgr`` (VERIFY aborts and counts toward the lock). Top-level
-       verification-failure tests are not built yet.
+     - ``test-fmgr`` (VERIFY aborts and counts toward the lock);
+       ``test-top`` ``abort`` (a wrong dp ends in VERIFY); ``test-top-fault``
+       ``abort_lock`` and ``abort_release``.
    * - 9
      - With eight jobs queued and one running, nine completions can be due
        while the completion queue holds eight.
@@ -133,7 +137,8 @@ Second reading
      - Duplicated iteration and word counters in the array, compared every
        cycle, and a count check of iterations and result words before the last
        word leaves (ARR_CTL).
-     - Not yet run as a fault-injection test.
+     - ``test-top-fault`` ``r1_iter``: the flip raises ARR_CTL and the retry
+       completes the job.
    * - R2
      - One flip in the exponent word, after SECDED, changes a window in both
        decoders at once. The job length register has the same weakness.
@@ -141,24 +146,28 @@ Second reading
      - Each exponent row is read twice into separate registers feeding the two
        decoders. The job lengths are held twice and compared, and the expected
        operation count comes from the second copy.
-     - Not yet run as a fault-injection test.
+     - ``test-top-fault`` ``r2_exponent`` (rolled back, correct result) and
+       ``r2_length`` (rolled back twice, then FAULT with no output).
    * - R3
      - After a lock or zeroize, a completed signature reads as zeros with OKAY,
        because its slot is still open while the sweep cleared it.
      - Medium
      - Every output region closes when a sweep starts, and the slot state is
        checked on every read beat.
-     - ``test-regs`` (output region closed by the sweep, beat by beat).
+     - ``test-regs`` (output region closed by the sweep, beat by beat);
+       ``test-top-fault`` ``r3_sweep``.
    * - R4
      - A permanent fault in lkb_fadd also fails the clear of the output slot,
        so an aborted job never completes or keeps raising the abort counter.
      - High
      - The output slot is cleared by lkb_opmem's slot-clear writer, outside
        lkb_fadd and the retry path.
-     - ``test-opmem`` (slot-clear writer). The top-level case is not built yet.
+     - ``test-opmem`` (slot-clear writer); ``test-top-fault`` ``r4_fadd`` (one
+       FAULT completion, the abort counter rises by one).
    * - R5
      - One flipped bit in a stored slot tag fails every retry of every
        operation that reads that slot, so the job aborts.
      - Medium
      - Slot tags are stored with SECDED, corrected on read and written back.
-     - ``test-datapath`` tag tests are not built yet.
+     - ``test-top-fault`` ``r5_tag`` (a flipped tag bit after the window
+       precompute, the job completes).
