@@ -50,6 +50,8 @@ module lkb_mmarray #(
   localparam CW = 16;
   localparam FIRST_START = 16'd6;
   localparam FIFO_ROWS = 4;
+  localparam integer ALL_ACTIVE_I = NUM_PE;
+  localparam [5:0] ALL_ACTIVE = ALL_ACTIVE_I[5:0];
   localparam MIN_ACTIVE = (NUM_PE > 4) ? NUM_PE - 4 : 1;
   localparam RING_DEPTH = (MAX_WORDS + 3 > 2 * MIN_ACTIVE + 2) ? MAX_WORDS + 3 - 2 * MIN_ACTIVE : 2;
   localparam RING_AW = $clog2(RING_DEPTH);
@@ -85,6 +87,7 @@ module lkb_mmarray #(
   reg [LW-1:0] words_reg;
   reg [LW-1:0] iters_reg;
   reg [LW-1:0] passes_reg;
+  reg len_err_reg;
   reg [LW-1:0] res_words_reg;
   reg [LW-1:0] period_reg;
   reg [RW-1:0] res_b_reg;
@@ -98,15 +101,50 @@ module lkb_mmarray #(
   wire accept = op_issue && issue_arr && (state_reg == ST_IDLE);
   wire run = (state_reg == ST_RUN);
 
+  // Everything that carries an operation is cleared in the flush cycle itself, so nothing from the
+  // dropped operation leaves on the result, quotient or operand streams afterwards
+  wire halt = !run || flush;
+
   // Active PEs
-  wire [NUM_PE-1:0] active = ~retired_mask;
-  wire [NUM_PE-1:0] first_pe = active & (~active + {{(NUM_PE - 1) {1'b0}}, 1'b1});
-  reg [5:0] active_count;
+  //
+  // The ring shape is registered from retired_mask while the array is idle, to keep the scans
+  // below off the schedule paths. The mask changes only while the array is idle, and ready waits
+  // one cycle after a change.
+  reg [NUM_PE-1:0] mask_reg;
+  reg [NUM_PE-1:0] first_pe_reg;
+  reg [NUM_PE-1:0] last_pe_reg;
+  reg [5:0] active_count_reg;
+  wire [NUM_PE-1:0] active = ~mask_reg;
+  wire [NUM_PE-1:0] first_pe = first_pe_reg;
+  wire [5:0] active_count = active_count_reg;
+  wire [NUM_PE-1:0] mask_active = ~retired_mask;
+  wire [NUM_PE-1:0] mask_first = mask_active & (~mask_active + {{(NUM_PE - 1) {1'b0}}, 1'b1});
+  reg [NUM_PE-1:0] mask_last;
+  reg [5:0] mask_count;
   integer c;
   always @(*) begin
-    active_count = 6'd0;
-    for (c = 0; c < NUM_PE; c = c + 1) active_count = active_count + {5'd0, active[c]};
+    mask_count = 6'd0;
+    mask_last  = {NUM_PE{1'b0}};
+    for (c = 0; c < NUM_PE; c = c + 1) begin
+      mask_count = mask_count + {5'd0, mask_active[c]};
+      if (mask_active[c]) mask_last = {{(NUM_PE - 1) {1'b0}}, 1'b1} << c;
+    end
   end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mask_reg         <= {NUM_PE{1'b0}};
+      first_pe_reg     <= {{(NUM_PE - 1) {1'b0}}, 1'b1};
+      last_pe_reg      <= {1'b1, {(NUM_PE - 1) {1'b0}}};
+      active_count_reg <= ALL_ACTIVE;
+    end else if (state_reg == ST_IDLE) begin
+      mask_reg         <= retired_mask;
+      first_pe_reg     <= mask_first;
+      last_pe_reg      <= mask_last;
+      active_count_reg <= mask_count;
+    end
+  end
+  wire mask_settled = (retired_mask == mask_reg);
 
   // Issue decode
   wire [LW-1:0] issue_len_a = op_desc[`LKB_OP_LEN_A];
@@ -119,6 +157,16 @@ module lkb_mmarray #(
   wire [`LKB_OPND_W-1:0] issue_dst = op_desc[`LKB_OP_DST];
   wire [LW-1:0] issue_len_d = op_desc[`LKB_OP_LEN_D];
   /* verilator lint_on UNUSEDSIGNAL */
+  // Lengths outside the contract would wrap the 8-bit counts, so such an operation runs no pass and
+  // raises ARR_CTL until it is flushed
+  localparam [LW:0] LEN_A_MAX = MAX_WORDS + 2;
+  localparam [LW:0] LEN_B_MAX = MAX_WORDS + 1;
+  localparam [LW:0] LEN_N_MAX = MAX_WORDS;
+  wire issue_len_a_bad = (issue_len_a == 8'd0) || ({1'b0, issue_len_a} > LEN_A_MAX);
+  wire issue_len_b_bad = issue_prod && ((issue_len_b == 8'd0) || ({1'b0, issue_len_b} > LEN_B_MAX));
+  wire issue_len_n_bad = !issue_prod && ((issue_len_n == 8'd0) || ({1'b0, issue_len_n} > LEN_N_MAX));
+  wire issue_len_bad = issue_len_a_bad || issue_len_b_bad || issue_len_n_bad;
+
   wire [LW-1:0] issue_words = issue_prod ? issue_len_b + 8'd2 : issue_len_n + 8'd3;
   wire [LW-1:0] issue_two_p = {1'b0, active_count, 1'b0};
   wire [LW-1:0] issue_period = (issue_two_p > issue_words) ? issue_two_p : issue_words;
@@ -164,7 +212,7 @@ module lkb_mmarray #(
   wire a_par_err = a_use && ((^a_head_word) ^ a_head_par);
 
   always @(posedge clk) begin
-    if (!rst_n || !run) begin
+    if (!rst_n || halt) begin
       a_wr_reg        <= 2'd0;
       a_rd_reg        <= 2'd0;
       a_count_reg     <= 3'd0;
@@ -220,7 +268,7 @@ module lkb_mmarray #(
   wire nt_ret = rd_valid[`LKB_RD_ARR_NT] && run;
 
   always @(posedge clk) begin
-    if (!rst_n || !run) begin
+    if (!rst_n || halt) begin
       feed_rd_on_reg <= 1'b0;
       feed_row_reg   <= 8'd0;
     end else if (feed_rd) begin
@@ -268,7 +316,7 @@ module lkb_mmarray #(
   wire feed_empty_err = (b_take && (fq_count_reg == 3'd0)) || (nt_take && (nq_count_reg == 3'd0));
 
   always @(posedge clk) begin
-    if (!rst_n || !run) begin
+    if (!rst_n || halt) begin
       fq_wr_reg       <= 2'd0;
       fq_rd_reg       <= 2'd0;
       nq_wr_reg       <= 2'd0;
@@ -304,7 +352,7 @@ module lkb_mmarray #(
 
   // Round schedule of the feed reads
   always @(posedge clk) begin
-    if (!rst_n || !run) begin
+    if (!rst_n || halt) begin
       feed_round_reg <= FIRST_START;
       feed_base_reg  <= 8'd0;
     end else if (feed_round_due) begin
@@ -363,7 +411,7 @@ module lkb_mmarray #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || !run) begin
+    if (!rst_n || halt) begin
       np_sent_reg   <= 1'b0;
       np_got_reg    <= 1'b0;
       fix_rd_on_reg <= 1'b0;
@@ -394,7 +442,7 @@ module lkb_mmarray #(
   end
 
   always @(posedge clk) begin
-    if (!rst_n || !run) begin
+    if (!rst_n || halt) begin
       fix_on_reg   <= 1'b0;
       fix_f_reg    <= 8'd0;
       fix_word_reg <= {WW{1'b0}};
@@ -433,7 +481,7 @@ module lkb_mmarray #(
   wire ring_grant = fire && wrap && (iter_reg + 8'd1 < passes_reg);
   wire ring_take = run && last_valid && (ring_credit_reg != {CW{1'b0}});
   always @(posedge clk) begin
-    if (!rst_n || !run) ring_credit_reg <= {CW{1'b0}};
+    if (!rst_n || halt) ring_credit_reg <= {CW{1'b0}};
     else
       ring_credit_reg <= ring_credit_reg + (ring_grant ? {8'd0, words_reg} : {CW{1'b0}}) -
         {{(CW - 1) {1'b0}}, ring_take};
@@ -449,7 +497,7 @@ module lkb_mmarray #(
       (((^ring_out[WW-1:0]) ^ ring_out[2*WW+1]) || ((^ring_out[2*WW:WW]) ^ ring_out[2*WW+2]));
 
   always @(posedge clk) begin
-    if (!rst_n || !run) begin
+    if (!rst_n || halt) begin
       ring_wr_reg    <= {RING_AW{1'b0}};
       ring_rd_reg    <= {RING_AW{1'b0}};
       ring_count_reg <= {(RING_AW + 1) {1'b0}};
@@ -601,16 +649,11 @@ module lkb_mmarray #(
 
   // The ring input is taken from the last active PE's own register, not through the bypass
   // chain, so that the fall-through path has no structural loop
-  reg [NUM_PE-1:0] last_pe;
   reg [LINK_W:0] last_raw;
   always @(*) begin
-    last_pe  = {NUM_PE{1'b0}};
     last_raw = {(LINK_W + 1) {1'b0}};
     for (c = 0; c < NUM_PE; c = c + 1) begin
-      if (active[c]) last_pe = {{(NUM_PE - 1) {1'b0}}, 1'b1} << c;
-    end
-    for (c = 0; c < NUM_PE; c = c + 1) begin
-      if (last_pe[c]) last_raw = last_raw | pe_link_raw[c*(LINK_W+1)+:LINK_W+1];
+      if (last_pe_reg[c]) last_raw = last_raw | pe_link_raw[c*(LINK_W+1)+:LINK_W+1];
     end
   end
 
@@ -667,7 +710,7 @@ module lkb_mmarray #(
   wire emit_last = emit_take && (res_count_reg == res_words_reg - 8'd1);
 
   always @(posedge clk) begin
-    if (!rst_n || !run) begin
+    if (!rst_n || halt) begin
       res_valid_reg     <= 1'b0;
       res_first_reg     <= 1'b0;
       res_last_reg      <= 1'b0;
@@ -700,11 +743,11 @@ module lkb_mmarray #(
   wire end_count_err = emit_last && ((iter_reg != passes_reg) || (iter_dup_reg != passes_reg));
   wire multi_emit_err = run && (emit_hits == 2'd2);
   wire ctl_err = dup_err || end_count_err || multi_emit_err || a_empty_err || feed_empty_err ||
-      fix_empty_err || ring_under_err || ring_over_err || res_par_err;
+      fix_empty_err || ring_under_err || ring_over_err || res_par_err || (run && len_err_reg);
 
   // Schedule state
   always @(posedge clk) begin
-    if (!rst_n || !run) begin
+    if (!rst_n || halt) begin
       next_start_reg  <= FIRST_START;
       round_start_reg <= FIRST_START;
       cur_pe_reg      <= first_pe;
@@ -727,7 +770,7 @@ module lkb_mmarray #(
   wire all_quiet = ~|pe_busy && !fix_on_reg;
   reg  res_done_reg;
   always @(posedge clk) begin
-    if (!rst_n || !run) res_done_reg <= 1'b0;
+    if (!rst_n || halt) res_done_reg <= 1'b0;
     else if (res_last_reg) res_done_reg <= 1'b1;
   end
   wire done = run && (res_last_reg || res_done_reg) && all_quiet;
@@ -768,21 +811,23 @@ module lkb_mmarray #(
       len_n_reg     <= 8'd0;
       words_reg     <= 8'd0;
       iters_reg     <= 8'd0;
+      len_err_reg   <= 1'b0;
       passes_reg    <= 8'd0;
       res_words_reg <= 8'd0;
       period_reg    <= 8'd0;
     end else if (accept) begin
-      chain_reg     <= op_desc[`LKB_OP_CHAIN];
-      prod_reg      <= issue_prod;
-      ctx_reg       <= op_desc[`LKB_OP_CTX];
-      len_a_reg     <= issue_len_a;
-      len_b_reg     <= issue_len_b;
-      len_n_reg     <= issue_len_n;
-      words_reg     <= issue_words;
-      iters_reg     <= issue_len_a + 8'd2;
-      passes_reg    <= issue_prod ? issue_len_a + 8'd2 : issue_len_a + 8'd3;
+      chain_reg <= op_desc[`LKB_OP_CHAIN];
+      prod_reg <= issue_prod;
+      ctx_reg <= op_desc[`LKB_OP_CTX];
+      len_a_reg <= issue_len_bad ? 8'd0 : issue_len_a;
+      len_b_reg <= issue_len_b;
+      len_n_reg <= issue_len_n;
+      words_reg <= issue_words;
+      iters_reg <= issue_len_bad ? 8'd0 : issue_len_a + 8'd2;
+      len_err_reg <= issue_len_bad;
+      passes_reg <= issue_len_bad ? 8'd0 : (issue_prod ? issue_len_a + 8'd2 : issue_len_a + 8'd3);
       res_words_reg <= issue_prod ? issue_len_a + issue_len_b : issue_len_n + 8'd1;
-      period_reg    <= issue_period;
+      period_reg <= issue_period;
     end
   end
 
@@ -910,20 +955,21 @@ module lkb_mmarray #(
     end
   end
 
-  assign ready       = (state_reg == ST_IDLE) && (lat_any_reg == {`LKB_RD_LAT{1'b0}}) && all_quiet;
-  assign idle        = ready;
-  assign res_valid   = res_valid_reg;
-  assign res_word    = res_word_reg;
-  assign res_chain   = chain_reg;
-  assign res_first   = res_first_reg;
-  assign res_last    = res_last_reg;
-  assign q_valid     = q_valid_reg;
-  assign q_data      = q_data_reg;
-  assign q_chain     = chain_reg;
-  assign qf_valid    = qf_valid_reg;
-  assign qf_data     = qf_data_reg;
-  assign qf_chain    = chain_reg;
+  assign ready = (state_reg == ST_IDLE) && (lat_any_reg == {`LKB_RD_LAT{1'b0}}) && all_quiet &&
+      mask_settled;
+  assign idle = ready;
+  assign res_valid = res_valid_reg;
+  assign res_word = res_word_reg;
+  assign res_chain = chain_reg;
+  assign res_first = res_first_reg;
+  assign res_last = res_last_reg;
+  assign q_valid = q_valid_reg;
+  assign q_data = q_data_reg;
+  assign q_chain = chain_reg;
+  assign qf_valid = qf_valid_reg;
+  assign qf_data = qf_data_reg;
+  assign qf_chain = chain_reg;
   assign alarm_valid = alarm_valid_reg;
-  assign alarm       = alarm_reg;
+  assign alarm = alarm_reg;
 
 endmodule

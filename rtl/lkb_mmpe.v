@@ -154,6 +154,11 @@ module lkb_mmpe (
   reg [            1:0] ov_reg;
   reg [            1:0] ov_next;
 
+  // Word-position flags, registered from the next state to keep the compares off the datapath
+  reg                   link_use_reg;
+  reg                   normal_last_reg;
+  reg                   in_last_reg;
+
   // Datapath registers
   reg [         WW-1:0] a_reg;
   reg                   a_par_reg;
@@ -240,8 +245,15 @@ module lkb_mmpe (
 
   wire [WW+1:0] rs_main = {2'b00, rs_sum} + {1'b0, rs_carry} + {{WW{1'b0}}, rs_cin};
 
-  // Second adder of another structure; synthesis must keep both
-  wire [WW+1:0] rs_dup = ~((~{2'b00, rs_sum}) -{1'b0, rs_carry} -{{WW{1'b0}}, rs_cin});
+  // The duplicate sits in its own module, kept whole by synthesis, because an inline copy is
+  // merged with rs_main and the compare is then tied low
+  wire [WW+1:0] rs_dup;
+  lkb_mmqadd u_qadd_dup (
+      .sum  (rs_sum),
+      .carry(rs_carry),
+      .cin  (rs_cin),
+      .total(rs_dup)
+  );
 
   wire resolve_any = normal_start || fix_start || fix_resolve_t1 || resolve_own;
   wire qadd_err = resolve_any && (rs_main != rs_dup);
@@ -295,10 +307,10 @@ module lkb_mmpe (
       .error    (prod_tree_err)
   );
 
-  wire prod_on = (acc_on_reg && (acc_j_reg < words_reg - 8'd1)) || fix_on_reg;
+  wire prod_on = link_use_reg || fix_on_reg;
 
   // Accumulate operands
-  wire link_use = acc_on_reg && (acc_j_reg < words_reg - 8'd1);
+  wire link_use = link_use_reg;
   wire [DL_W-1:0] delay_out = delay_reg[FIX_DELAY-1];
   reg [WW-1:0] t_sum;
   reg [WW:0] t_carry;
@@ -418,7 +430,7 @@ module lkb_mmpe (
   // Emission of output words
   wire normal_emit = acc_on_reg && (acc_j_reg < emit_words_reg);
   wire fix_emit = fix_acc_t && (fix_k >= 8'd2);
-  wire normal_last = acc_on_reg && (acc_j_reg == words_reg - 8'd1);
+  wire normal_last = normal_last_reg;
 
   // Control next state
   always @(*) begin
@@ -470,109 +482,150 @@ module lkb_mmpe (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      acc_on_reg     <= 1'b0;
-      acc_j_reg      <= 8'd0;
-      words_reg      <= 8'd0;
-      emit_words_reg <= 8'd0;
-      mode_reg       <= MODE_MM;
-      iter_reg       <= {`LKB_ITER_W{1'b0}};
-      fix_on_reg     <= 1'b0;
-      fix_f_reg      <= 8'd0;
-      ov_reg         <= 2'd0;
+      acc_on_reg      <= 1'b0;
+      acc_j_reg       <= 8'd0;
+      words_reg       <= 8'd0;
+      emit_words_reg  <= 8'd0;
+      mode_reg        <= MODE_MM;
+      iter_reg        <= {`LKB_ITER_W{1'b0}};
+      fix_on_reg      <= 1'b0;
+      fix_f_reg       <= 8'd0;
+      ov_reg          <= 2'd0;
+      link_use_reg    <= 1'b0;
+      normal_last_reg <= 1'b0;
+      in_last_reg     <= 1'b0;
     end else begin
-      acc_on_reg     <= acc_on_next;
-      acc_j_reg      <= acc_j_next;
-      words_reg      <= words_next;
-      emit_words_reg <= emit_words_next;
-      mode_reg       <= mode_next;
-      iter_reg       <= iter_next;
-      fix_on_reg     <= fix_on_next;
-      fix_f_reg      <= fix_f_next;
-      ov_reg         <= ov_next;
+      link_use_reg    <= acc_on_next && (acc_j_next < words_next - 8'd1);
+      normal_last_reg <= acc_on_next && (acc_j_next == words_next - 8'd1);
+      in_last_reg     <= acc_on_next && (acc_j_next == words_next - 8'd2);
+      acc_on_reg      <= acc_on_next;
+      acc_j_reg       <= acc_j_next;
+      words_reg       <= words_next;
+      emit_words_reg  <= emit_words_next;
+      mode_reg        <= mode_next;
+      iter_reg        <= iter_next;
+      fix_on_reg      <= fix_on_next;
+      fix_f_reg       <= fix_f_next;
+      ov_reg          <= ov_next;
     end
   end
 
   // Quotient, multiplier and product registers
+  //
+  // A flush zeroes every data register with its parity. A fault can leave a register whose parity
+  // disagrees with its data, and the next operation would otherwise check it and blame this PE.
   always @(posedge clk) begin
-    if (normal_start || fix_start) begin
-      a_reg     <= fix_start ? rs_q : start_a;
-      a_par_reg <= fix_start ? ^rs_q : start_a_par;
-    end else if (fix_resolve_qf0) begin
-      a_reg     <= rs_q;
-      a_par_reg <= ^rs_q;
-    end
-
-    if (fix_start) begin
-      q_reg     <= {WW{1'b0}};
-      q_par_reg <= 1'b0;
-    end else if (normal_start || fix_resolve_t1 || fix_resolve_qf1) begin
-      q_reg     <= rs_q;
-      q_par_reg <= ^rs_q;
-    end
-
-    if (normal_start || fix_start) begin
-      prod_sum_reg   <= {PROD_W{1'b0}};
-      prod_carry_reg <= {PROD_W{1'b0}};
-      prod_par_reg   <= 4'b0000;
-    end else if (prod_on) begin
-      prod_sum_reg <= prod_sum;
-      prod_carry_reg <= prod_carry;
-      prod_par_reg <= {
-        prod_carry_hi_par,
-        prod_carry_par ^ prod_carry_hi_par,
-        prod_sum_hi_par,
-        prod_sum_par ^ prod_sum_hi_par
-      };
-    end
-
-    if (normal_start) begin
-      hi_sum_reg   <= {{(HI_W - 2) {1'b0}}, rs_ov};
-      hi_carry_reg <= {HI_W{1'b0}};
-      hi_par_reg   <= {1'b0, ^rs_ov};
-    end else if (fix_start || fix_clear_hi) begin
-      hi_sum_reg   <= {HI_W{1'b0}};
-      hi_carry_reg <= {HI_W{1'b0}};
-      hi_par_reg   <= 2'b00;
-    end else if (acc_en) begin
-      hi_sum_reg   <= hi_sum;
-      hi_carry_reg <= hi_carry;
-      hi_par_reg   <= {hi_carry_par, hi_sum_par};
-    end
-
-    if (acc_en) begin
-      link_sum_reg       <= out_sum;
-      link_carry_reg     <= out_carry;
-      link_sum_par_reg   <= out_sum_par;
-      link_carry_par_reg <= out_carry_par;
-    end
-
-    fix_prev_reg     <= fix_word;
-    fix_prev_par_reg <= fix_par;
-
-    op1_b_reg        <= s_op_b;
-    op1_b_par_reg    <= s_op_b_par;
-    op1_nt_reg       <= s_op_nt;
-    op1_nt_par_reg   <= s_op_nt_par;
-    op2_b_reg        <= op1_b_reg;
-    op2_b_par_reg    <= op1_b_par_reg;
-    op2_nt_reg       <= op1_nt_reg;
-    op2_nt_par_reg   <= op1_nt_par_reg;
-
-    if (normal_start && emit_drop) begin
-      emit_word_reg <= {{(WW + 1) {1'b0}}, rs_q};
-      emit_par_reg  <= {1'b0, ^rs_q};
+    if (!rst_n || flush) begin
+      a_reg              <= {WW{1'b0}};
+      a_par_reg          <= 1'b0;
+      q_reg              <= {WW{1'b0}};
+      q_par_reg          <= 1'b0;
+      prod_sum_reg       <= {PROD_W{1'b0}};
+      prod_carry_reg     <= {PROD_W{1'b0}};
+      prod_par_reg       <= 4'b0000;
+      hi_sum_reg         <= {HI_W{1'b0}};
+      hi_carry_reg       <= {HI_W{1'b0}};
+      hi_par_reg         <= 2'b00;
+      link_sum_reg       <= {WW{1'b0}};
+      link_carry_reg     <= {(WW + 1) {1'b0}};
+      link_sum_par_reg   <= 1'b0;
+      link_carry_par_reg <= 1'b0;
+      fix_prev_reg       <= {WW{1'b0}};
+      fix_prev_par_reg   <= 1'b0;
+      op1_b_reg          <= {WW{1'b0}};
+      op1_b_par_reg      <= 1'b0;
+      op1_nt_reg         <= {WW{1'b0}};
+      op1_nt_par_reg     <= 1'b0;
+      op2_b_reg          <= {WW{1'b0}};
+      op2_b_par_reg      <= 1'b0;
+      op2_nt_reg         <= {WW{1'b0}};
+      op2_nt_par_reg     <= 1'b0;
+      emit_word_reg      <= {`LKB_CSW_W{1'b0}};
+      emit_par_reg       <= 2'b00;
+      qf_data_reg        <= {WW{1'b0}};
     end else begin
-      emit_word_reg <= {out_carry, out_sum};
-      emit_par_reg  <= {out_carry_par, out_sum_par};
-    end
+      if (normal_start || fix_start) begin
+        a_reg     <= fix_start ? rs_q : start_a;
+        a_par_reg <= fix_start ? ^rs_q : start_a_par;
+      end else if (fix_resolve_qf0) begin
+        a_reg     <= rs_q;
+        a_par_reg <= ^rs_q;
+      end
 
-    if (fix_resolve_qf0 || fix_resolve_qf1) qf_data_reg <= rs_q;
+      if (fix_start) begin
+        q_reg     <= {WW{1'b0}};
+        q_par_reg <= 1'b0;
+      end else if (normal_start || fix_resolve_t1 || fix_resolve_qf1) begin
+        q_reg     <= rs_q;
+        q_par_reg <= ^rs_q;
+      end
+
+      if (normal_start || fix_start) begin
+        prod_sum_reg   <= {PROD_W{1'b0}};
+        prod_carry_reg <= {PROD_W{1'b0}};
+        prod_par_reg   <= 4'b0000;
+      end else if (prod_on) begin
+        prod_sum_reg <= prod_sum;
+        prod_carry_reg <= prod_carry;
+        prod_par_reg <= {
+          prod_carry_hi_par,
+          prod_carry_par ^ prod_carry_hi_par,
+          prod_sum_hi_par,
+          prod_sum_par ^ prod_sum_hi_par
+        };
+      end
+
+      if (normal_start) begin
+        hi_sum_reg   <= {{(HI_W - 2) {1'b0}}, rs_ov};
+        hi_carry_reg <= {HI_W{1'b0}};
+        hi_par_reg   <= {1'b0, ^rs_ov};
+      end else if (fix_start || fix_clear_hi) begin
+        hi_sum_reg   <= {HI_W{1'b0}};
+        hi_carry_reg <= {HI_W{1'b0}};
+        hi_par_reg   <= 2'b00;
+      end else if (acc_en) begin
+        hi_sum_reg   <= hi_sum;
+        hi_carry_reg <= hi_carry;
+        hi_par_reg   <= {hi_carry_par, hi_sum_par};
+      end
+
+      if (acc_en) begin
+        link_sum_reg       <= out_sum;
+        link_carry_reg     <= out_carry;
+        link_sum_par_reg   <= out_sum_par;
+        link_carry_par_reg <= out_carry_par;
+      end
+
+      fix_prev_reg     <= fix_word;
+      fix_prev_par_reg <= fix_par;
+
+      op1_b_reg        <= s_op_b;
+      op1_b_par_reg    <= s_op_b_par;
+      op1_nt_reg       <= s_op_nt;
+      op1_nt_par_reg   <= s_op_nt_par;
+      op2_b_reg        <= op1_b_reg;
+      op2_b_par_reg    <= op1_b_par_reg;
+      op2_nt_reg       <= op1_nt_reg;
+      op2_nt_par_reg   <= op1_nt_par_reg;
+
+      if (normal_start && emit_drop) begin
+        emit_word_reg <= {{(WW + 1) {1'b0}}, rs_q};
+        emit_par_reg  <= {1'b0, ^rs_q};
+      end else begin
+        emit_word_reg <= {out_carry, out_sum};
+        emit_par_reg  <= {out_carry_par, out_sum_par};
+      end
+
+      if (fix_resolve_qf0 || fix_resolve_qf1) qf_data_reg <= rs_q;
+    end
   end
 
   // Fix-pass delay line, shifted only while a fix pass runs
   integer d;
   always @(posedge clk) begin
-    if (fix_start || fix_on_reg) begin
+    if (!rst_n || flush) begin
+      for (d = 0; d < FIX_DELAY; d = d + 1) delay_reg[d] <= {DL_W{1'b0}};
+    end else if (fix_start || fix_on_reg) begin
       delay_reg[0] <= {s_link_carry_par, s_link_sum_par, s_link_carry, s_link_sum};
       for (d = 1; d < FIX_DELAY; d = d + 1) delay_reg[d] <= delay_reg[d-1];
     end
@@ -610,15 +663,33 @@ module lkb_mmpe (
   wire delta_stage1 = acc_on_reg && (acc_j_reg == 8'd0);
   wire delta_stage2 = acc_on_reg && (acc_j_reg == 8'd1);
   wire delta_stage3 = acc_on_reg && (acc_j_reg == 8'd2);
-  wire in_last = acc_on_reg && (acc_j_reg == words_reg - 8'd2);
+  wire in_last = in_last_reg;
   wire [RW-1:0] expected_out = res_add(in_snap_reg, delta_reg);
   wire pass_mismatch = chk_pending_reg && (res_norm(expected_out) != res_norm(out_acc_reg));
 
+  // Input words are summed one cycle late from a register, as the output words are
+  reg [RW-1:0] in_res_reg;
+  reg in_first_reg;
+  reg in_use_reg;
+  reg in_last_late_reg;
   always @(posedge clk) begin
-    if (normal_start) in_acc_reg <= in_word_res;
-    else if (link_use) in_acc_reg <= res_add(in_acc_reg, in_word_res);
+    if (!rst_n || flush) begin
+      in_first_reg     <= 1'b0;
+      in_use_reg       <= 1'b0;
+      in_last_late_reg <= 1'b0;
+    end else begin
+      in_first_reg     <= normal_start;
+      in_use_reg       <= link_use;
+      in_last_late_reg <= in_last;
+    end
+    in_res_reg <= in_word_res;
+  end
 
-    if (in_last) in_snap_reg <= res_add(in_acc_reg, in_word_res);
+  always @(posedge clk) begin
+    if (in_first_reg) in_acc_reg <= in_res_reg;
+    else if (in_use_reg) in_acc_reg <= res_add(in_acc_reg, in_res_reg);
+
+    if (in_last_late_reg) in_snap_reg <= res_add(in_acc_reg, in_res_reg);
 
     // The next pass may start before this one is checked, so its iteration is kept
     if (normal_last) chk_iter_reg <= iter_reg;
@@ -682,7 +753,31 @@ module lkb_mmpe (
   wire csa_err_now = (prod_on && prod_tree_err) || (acc_en && (acc_tree_err || hi_tree_err));
   wire reg_err_now = link_par_err || acc_reg_par_err || mul_reg_par_err || op_par_err ||
       emit_par_err || delay_par_err;
-  wire [`LKB_WIDX_W-1:0] word_now = fix_on_reg ? fix_k : acc_j_reg;
+
+  // Alarm word: a tree names the pass cycle it works in and a register names the cycle it was
+  // loaded in. Cycle j is the one in which the product stage takes operand word j and the
+  // accumulate stage forms output word j, so both checks of one T word name the same j.
+  localparam XW = `LKB_WIDX_W + 2;
+  localparam [XW-1:0] FIX_WORD_SKEW = 6;
+  localparam [XW-1:0] ONE_BACK = 1;
+  localparam [XW-1:0] TWO_BACK = 2;
+  reg [`LKB_WIDX_W:0] pass_cyc_reg;
+  wire [XW-1:0] cyc_base = {1'b0, pass_cyc_reg} - (fix_on_reg ? FIX_WORD_SKEW : {XW{1'b0}});
+  wire [XW-1:0] cyc_back1 = cyc_base - ONE_BACK;
+  wire [XW-1:0] cyc_back2 = cyc_base - TWO_BACK;
+  wire op2_par_err = op2_valid_reg &&
+      (((^op2_b_reg) ^ op2_b_par_reg) || ((^op2_nt_reg) ^ op2_nt_par_reg));
+  wire reg_back1_err = link_par_err || acc_reg_par_err || emit_par_err ||
+      (op_par_err && !op2_par_err);
+  wire [XW-1:0] word_pick = csa_err_now ? cyc_base :
+      op2_par_err ? cyc_back2 : reg_back1_err ? cyc_back1 : cyc_base;
+  wire [`LKB_WIDX_W-1:0] word_now = word_pick[XW-1] ? {`LKB_WIDX_W{1'b0}} :
+      word_pick[XW-2] ? {`LKB_WIDX_W{1'b1}} : word_pick[`LKB_WIDX_W-1:0];
+
+  always @(posedge clk) begin
+    if (!rst_n || flush || normal_start || fix_start) pass_cyc_reg <= {(`LKB_WIDX_W + 1) {1'b0}};
+    else if (!pass_cyc_reg[`LKB_WIDX_W]) pass_cyc_reg <= pass_cyc_reg + 1'b1;
+  end
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

@@ -26,8 +26,8 @@ module lkb_seq_len #(
 );
 
   // Operations of each program that do not depend on a loop count
-  localparam [15:0] OPS_MONTMUL = 16'd8;
-  localparam [15:0] OPS_MODEXP = 16'd47;
+  localparam [15:0] OPS_MONTMUL = 16'd10;
+  localparam [15:0] OPS_MODEXP = 16'd49;
   localparam [15:0] OPS_CRT = 16'd158;
   localparam [`LKB_BITS_W-1:0] MAX_BITS = 32 * MAX_WORDS;
 

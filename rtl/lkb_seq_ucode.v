@@ -101,6 +101,7 @@ module lkb_seq_ucode (
   localparam [6:0] SUB_SETUP = 7'd62;
   localparam [6:0] SUB_TAB = 7'd81;
   localparam [6:0] SUB_WIN = 7'd85;
+  localparam [6:0] SUB_REL = 7'd92;
 
   localparam W = 52;
   localparam [6:0] J0 = 7'd0;
@@ -117,8 +118,8 @@ module lkb_seq_ucode (
       7'd4: word = {COPY, XN, H0, HBA, NONE, 7'd0, LSC, LNO, LSC1, KZERO, NEXT, 1'b0, J0};
       7'd5: word = {COPY, XN, H0, HBB, NONE, 7'd4, LSC, LNO, LSC, KZERO, NEXT, 1'b0, J0};
       7'd6: word = {MM, XN, H0, 7'd0, 7'd4, 7'd8, LSC1, LSC, LSC1, KZERO, NEXT, 1'b0, J0};
-      7'd7: word = {CANON, XN, H0, 7'd8, NONE, HBOUT, LSC1, LNO, LSC, KZERO, NEXT, 1'b0, J0};
-      7'd8: word = {NOP, XN, H0, NONE, NONE, NONE, LNO, LNO, LNO, KZERO, FIN, 1'b0, J0};
+      7'd7: word = {CANON, XN, H0, 7'd8, NONE, 7'd12, LSC1, LNO, LSC, KZERO, NEXT, 1'b0, J0};
+      7'd8: word = {NOP, XN, H0, NONE, NONE, NONE, LNO, LNO, LNO, KZERO, CALL, 1'b0, SUB_REL};
 
       // MODEXP
       7'd9:  word = {NOP, XN, H0, NONE, NONE, NONE, LNO, LNO, LNO, KZERO, CALL, 1'b0, SUB_SETUP};
@@ -127,8 +128,8 @@ module lkb_seq_ucode (
       7'd12: word = {NOP, XN, H0, NONE, NONE, NONE, LNO, LNO, LNO, KZERO, CALL, 1'b0, SUB_TAB};
       7'd13: word = {NOP, XN, H0, NONE, NONE, NONE, LNO, LNO, LNO, KZERO, CALL, 1'b0, SUB_WIN};
       7'd14: word = {MM, XN, H0, ONE, ACC, NXT, LSC1, LSC1, LSC1, KZERO, NEXT, 1'b1, J0};
-      7'd15: word = {CANON, XN, H0, ACC, NONE, HBOUT, LSC1, LNO, LSC, KZERO, NEXT, 1'b0, J0};
-      7'd16: word = {NOP, XN, H0, NONE, NONE, NONE, LNO, LNO, LNO, KZERO, FIN, 1'b0, J0};
+      7'd15: word = {CANON, XN, H0, ACC, NONE, 7'd12, LSC1, LNO, LSC, KZERO, NEXT, 1'b0, J0};
+      7'd16: word = {NOP, XN, H0, NONE, NONE, NONE, LNO, LNO, LNO, KZERO, CALL, 1'b0, SUB_REL};
 
       // RSA_CRT: setup of p, q and N, m mod N, m into both domains
       7'd17: word = {NOP, XN, H0, NONE, NONE, NONE, LNO, LNO, LNO, KZERO, EPRE, 1'b0, J0};
@@ -222,6 +223,13 @@ module lkb_seq_ucode (
       7'd89: word = {MM, XS, H0, ACC, ACC, NXT, LSC1, LSC1, LSC1, KZERO, NEXT, 1'b1, J0};
       7'd90: word = {MM, XS, H0, ACC, TABW, NXT, LSC1, LSC1, LSC1, KZERO, LWIN, 1'b1, 7'd86};
       7'd91: word = {NOP, XS, H0, NONE, NONE, NONE, LNO, LNO, LNO, KZERO, RET, 1'b0, J0};
+
+      // Release of MONTMUL and MODEXP. The result waits in slot 12 (W3), is copied
+      // to HB and compared back against it, so a bad write into the output region
+      // stops the job on a tag alarm or on VERIFY before the slot can open.
+      7'd92: word = {COPY, XN, H0, 7'd12, NONE, HBOUT, LSC, LNO, LSC, KZERO, NEXT, 1'b0, J0};
+      7'd93: word = {CMP, XN, H0, HBOUT, 7'd12, 7'd12, LSC, LSC, LSC, KZERO, VERI, 1'b0, J0};
+      7'd94: word = {NOP, XN, H0, NONE, NONE, NONE, LNO, LNO, LNO, KZERO, FIN, 1'b0, J0};
 
       default: word = {NOP, XN, H0, NONE, NONE, NONE, LNO, LNO, LNO, KZERO, FIN, 1'b0, J0};
     endcase

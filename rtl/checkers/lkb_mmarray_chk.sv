@@ -4,6 +4,7 @@
 
 module lkb_mmarray_chk #(
     parameter NUM_PE     = `LKB_NUM_PE,
+    parameter MAX_WORDS  = `LKB_MAX_WORDS,
     parameter RING_DEPTH = 2,
     parameter RING_AW    = 1
 ) (
@@ -11,6 +12,9 @@ module lkb_mmarray_chk #(
     input wire                     rst_n,
     input wire                     op_issue,
     input wire [   `LKB_OPC_W-1:0] op_code,
+    input wire [   `LKB_LEN_W-1:0] len_a,
+    input wire [   `LKB_LEN_W-1:0] len_b,
+    input wire [   `LKB_LEN_W-1:0] len_n,
     input wire                     ready,
     input wire                     flush,
     input wire                     idle,
@@ -19,6 +23,8 @@ module lkb_mmarray_chk #(
     input wire                     res_valid,
     input wire                     res_first,
     input wire                     res_last,
+    input wire                     q_valid,
+    input wire                     qf_valid,
     input wire                     alarm_valid,
     input wire                     phase,
     input wire                     chain,
@@ -48,6 +54,20 @@ module lkb_mmarray_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) res_last |-> res_valid);
   a_stream_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) !run |-> !res_valid);
+
+  // Nothing leaves after a flush
+  a_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flush |=> !res_valid && !q_valid && !qf_valid && !alarm_valid);
+
+  // Lengths outside the contract raise ARR_CTL two cycles after the issue
+  wire product_op = (opc == `LKB_OP_PROD) || (opc == `LKB_OP_PRODNT);
+  wire len_bad = (len_a == 0) || (int'(len_a) > MAX_WORDS + 2) ||
+      (product_op && ((len_b == 0) || (int'(len_b) > MAX_WORDS + 1))) ||
+      (!product_op && ((len_n == 0) || (int'(len_n) > MAX_WORDS)));
+  a_len_alarm :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      op_issue && array_op && ready && len_bad && !flush ##1 !flush |=> alarm_valid);
 
   // Stream phases and one row per bank per cycle
   a_phase_b :
@@ -105,6 +125,7 @@ endmodule
 
 bind lkb_mmarray lkb_mmarray_chk #(
     .NUM_PE    (NUM_PE),
+    .MAX_WORDS (MAX_WORDS),
     .RING_DEPTH(RING_DEPTH),
     .RING_AW   (RING_AW)
 ) u_mmarray_chk (
@@ -112,6 +133,9 @@ bind lkb_mmarray lkb_mmarray_chk #(
     .rst_n       (rst_n),
     .op_issue    (op_issue),
     .op_code     (op_desc[`LKB_OP_CODE]),
+    .len_a       (op_desc[`LKB_OP_LEN_A]),
+    .len_b       (op_desc[`LKB_OP_LEN_B]),
+    .len_n       (op_desc[`LKB_OP_LEN_N]),
     .ready       (ready),
     .flush       (flush),
     .idle        (idle),
@@ -120,6 +144,8 @@ bind lkb_mmarray lkb_mmarray_chk #(
     .res_valid   (res_valid),
     .res_first   (res_first),
     .res_last    (res_last),
+    .q_valid     (q_valid),
+    .qf_valid    (qf_valid),
     .alarm_valid (alarm_valid),
     .phase       (phase_reg),
     .chain       (chain_reg),

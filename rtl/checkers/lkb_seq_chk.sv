@@ -20,6 +20,9 @@ module lkb_seq_chk (
     input wire                   op_issue,
     input wire [ `LKB_OPC_W-1:0] op_code,
     input wire                   op_chain,
+    input wire [`LKB_OPND_W-1:0] op_src_a,
+    input wire [`LKB_OPND_W-1:0] op_src_b,
+    input wire [`LKB_OPND_W-1:0] op_dst,
     input wire                   arr_ready,
     input wire                   fadd_ready,
     input wire                   op_commit,
@@ -46,7 +49,56 @@ module lkb_seq_chk (
   end
 
   wire [3:0] code = op_code;
+  wire [`LKB_BANK_W-1:0] op_bank_a = op_src_a[`LKB_OPND_BANK];
+  wire [`LKB_BANK_W-1:0] op_bank_b = op_src_b[`LKB_OPND_BANK];
+  wire [`LKB_BANK_W-1:0] op_bank_d = op_dst[`LKB_OPND_BANK];
   wire is_array = (code == `LKB_OP_MM) || (code == `LKB_OP_PROD) || (code == `LKB_OP_PRODNT);
+
+  // Output region write, read-back and compare, followed in commit order
+  wire reads_a = (code != `LKB_OP_CLEAR) && (code != `LKB_OP_POW2);
+  wire reads_b = is_array || (code == `LKB_OP_ADD) || (code == `LKB_OP_SUB) ||
+      (code == `LKB_OP_CMP) || (code == `LKB_OP_MSUB);
+  wire [2:0] issue_kind = {
+    code == `LKB_OP_CMP,
+    (reads_a && (op_bank_a == `LKB_BANK_HB)) || (reads_b && (op_bank_b == `LKB_BANK_HB)),
+    (code != `LKB_OP_CMP) && (op_bank_d == `LKB_BANK_HB)
+  };
+  reg [2:0] kind_first_reg;
+  reg [2:0] kind_second_reg;
+  reg out_written_reg;
+  reg out_read_reg;
+  reg out_checked_reg;
+  wire [2:0] commit_kind = kind_first_reg;
+  wire read_now = out_read_reg || (commit_kind[1] && out_written_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      kind_first_reg  <= 3'd0;
+      kind_second_reg <= 3'd0;
+      out_written_reg <= 1'b0;
+      out_read_reg    <= 1'b0;
+      out_checked_reg <= 1'b0;
+    end else begin
+      if (op_issue && (inflight_reg == 2'd0)) kind_first_reg <= issue_kind;
+      else if (op_issue) kind_second_reg <= issue_kind;
+      else if (op_commit) kind_first_reg <= kind_second_reg;
+
+      if (job_start) begin
+        out_written_reg <= 1'b0;
+        out_read_reg    <= 1'b0;
+        out_checked_reg <= 1'b0;
+      end else if (op_commit && !op_retry && !op_abort) begin
+        if (commit_kind[0]) begin
+          out_written_reg <= 1'b1;
+          out_read_reg    <= 1'b0;
+          out_checked_reg <= 1'b0;
+        end else begin
+          out_read_reg <= read_now;
+          if (commit_kind[2] && read_now) out_checked_reg <= 1'b1;
+        end
+      end
+    end
+  end
 
   // Job handshake
   a_take_hold :
@@ -69,6 +121,8 @@ module lkb_seq_chk (
       cpl_valid && (cpl_status == `LKB_STAT_OK) |-> $past(
       slot_open
   ));
+  a_open_read_back :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_open |-> out_checked_reg);
   a_no_open_on_stop :
   assert property (@(posedge clk) disable iff (!rst_n) stop |-> !slot_open && !op_issue);
 
@@ -93,6 +147,17 @@ module lkb_seq_chk (
   // The output is cleared only on a failed ending
   a_clear_not_ok :
   assert property (@(posedge clk) disable iff (!rst_n) clr_req |-> busy && !slot_open);
+
+  // Only the bank of each operand is needed here
+  wire unused_bits = &{
+    1'b0,
+    op_src_a[`LKB_OPND_ADDR],
+    op_src_a[`LKB_OPND_SLOT],
+    op_src_b[`LKB_OPND_ADDR],
+    op_src_b[`LKB_OPND_SLOT],
+    op_dst[`LKB_OPND_ADDR],
+    op_dst[`LKB_OPND_SLOT]
+  };
 
   // Reachability
   c_ok :
@@ -124,6 +189,9 @@ bind lkb_seq lkb_seq_chk u_seq_chk (
     .op_issue   (op_issue),
     .op_code    (op_desc[`LKB_OP_CODE]),
     .op_chain   (op_desc[`LKB_OP_CHAIN]),
+    .op_src_a   (op_desc[`LKB_OP_SRC_A]),
+    .op_src_b   (op_desc[`LKB_OP_SRC_B]),
+    .op_dst     (op_desc[`LKB_OP_DST]),
     .arr_ready  (arr_ready),
     .fadd_ready (fadd_ready),
     .op_commit  (op_commit),

@@ -93,6 +93,11 @@ class mm_case;
   logic [63:0] np;
   string name;
 
+  // Descriptor lengths when they differ from the loaded operands
+  int desc_len_a = -1;
+  int desc_len_b = -1;
+  int desc_len_n = -1;
+
   function new(string name, int opc, int len_a, int len_b, int len_n);
     this.name  = name;
     this.opc   = opc;
@@ -285,6 +290,10 @@ module lkb_mmarray_smoke_tb;
     return (words < MAX_WORDS) ? words : MAX_WORDS;
   endfunction
 
+  function automatic int lim_a(int words);
+    return (words < MAX_WORDS + 2) ? words : MAX_WORDS + 2;
+  endfunction
+
   task automatic check(bit ok, string what);
     if (ok) passed++;
     else begin
@@ -330,25 +339,25 @@ module lkb_mmarray_smoke_tb;
       waited++;
     end
 
-    result                 = '0;
-    result_words           = 0;
-    result_firsts          = 0;
-    result_lasts           = 0;
-    q_count                = 0;
-    qf_count               = 0;
+    result = '0;
+    result_words = 0;
+    result_firsts = 0;
+    result_lasts = 0;
+    q_count = 0;
+    qf_count = 0;
 
-    op_desc                = '0;
-    op_desc[`LKB_OP_CODE]  = t.opc[`LKB_OPC_W-1:0];
+    op_desc = '0;
+    op_desc[`LKB_OP_CODE] = t.opc[`LKB_OPC_W-1:0];
     op_desc[`LKB_OP_CHAIN] = 1'b0;
-    op_desc[`LKB_OP_CTX]   = ctx[`LKB_CTX_W-1:0];
-    op_desc[`LKB_OP_LEN_A] = t.len_a[`LKB_LEN_W-1:0];
-    op_desc[`LKB_OP_LEN_B] = t.len_b[`LKB_LEN_W-1:0];
-    op_desc[`LKB_OP_LEN_N] = t.len_n[`LKB_LEN_W-1:0];
+    op_desc[`LKB_OP_CTX] = ctx[`LKB_CTX_W-1:0];
+    op_desc[`LKB_OP_LEN_A] = (t.desc_len_a < 0) ? t.len_a[`LKB_LEN_W-1:0] : t.desc_len_a[`LKB_LEN_W-1:0];
+    op_desc[`LKB_OP_LEN_B] = (t.desc_len_b < 0) ? t.len_b[`LKB_LEN_W-1:0] : t.desc_len_b[`LKB_LEN_W-1:0];
+    op_desc[`LKB_OP_LEN_N] = (t.desc_len_n < 0) ? t.len_n[`LKB_LEN_W-1:0] : t.desc_len_n[`LKB_LEN_W-1:0];
     op_desc[`LKB_OP_SRC_A] = operand(`LKB_BANK_W0, 0, 0);
     op_desc[`LKB_OP_SRC_B] = operand(`LKB_BANK_W1, 0, 4);
-    op_desc[`LKB_OP_DST]   = operand(`LKB_BANK_W2, 0, 8);
-    op_issue               = 1'b1;
-    issue_cycle            = cycle;
+    op_desc[`LKB_OP_DST] = operand(`LKB_BANK_W2, 0, 8);
+    op_issue = 1'b1;
+    issue_cycle = cycle;
     @(negedge clk);
     op_issue = 1'b0;
   endtask
@@ -479,6 +488,39 @@ module lkb_mmarray_smoke_tb;
     check(to_idle < 40, $sformatf("%s: idle %0d cycles after flush", t.name, to_idle));
   endtask
 
+  // A length outside the contract must raise ARR_CTL and emit no result word
+  task automatic run_bad_length(string name, int opc, int len_a, int len_b, int len_n);
+    mm_case t;
+    longint issue_cycle;
+    int waited = 0;
+    int to_idle = 0;
+    int words = 0;
+    t = new({"length: ", name}, opc, 2, 2, 1);
+    t.desc_len_a = len_a;
+    t.desc_len_b = len_b;
+    t.desc_len_n = len_n;
+    first_alarm_seen = 1'b0;
+    issue_case(t, issue_cycle);
+    while (!first_alarm_seen && waited < 200) begin
+      @(negedge clk);
+      if (res_valid) words++;
+      waited++;
+    end
+    check(first_alarm_seen && int'(first_alarm[`LKB_AL_SRC]) == `LKB_ASRC_ARR_CTL, {
+          t.name, ": ARR_CTL raised"});
+    check(words == 0, $sformatf("%s: %0d result words before the alarm", t.name, words));
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    while (!idle && to_idle < 100) begin
+      @(negedge clk);
+      if (res_valid) words++;
+      to_idle++;
+    end
+    check(to_idle < 40, $sformatf("%s: idle %0d cycles after flush", t.name, to_idle));
+    check(words == 0, $sformatf("%s: %0d result words in all", t.name, words));
+  endtask
+
   initial begin
     mm_case t;
     int sizes[$];
@@ -511,7 +553,21 @@ module lkb_mmarray_smoke_tb;
     // Long A and short A reductions
     t = new($sformatf("MM s=%0d len_a=1", lim(3)), `LKB_OP_MM, 1, lim(3) + 1, lim(3));
     run_case(t);
-    t = new($sformatf("MM s=%0d len_a=12", lim(4)), `LKB_OP_MM, 12, lim(4) + 1, lim(4));
+    t = new(
+        $sformatf(
+            "MM s=%0d len_a=%0d", lim(4), lim_a(12)
+        ),
+        `LKB_OP_MM,
+        lim_a(
+            12
+        ),
+        lim(
+            4
+        ) + 1,
+        lim(
+            4
+        )
+    );
     run_case(t);
 
     // Plain products
@@ -519,7 +575,7 @@ module lkb_mmarray_smoke_tb;
     run_case(t);
     t = new($sformatf("PROD 2x%0d", lim(5)), `LKB_OP_PROD, 2, lim(5), lim(5));
     run_case(t);
-    t = new($sformatf("PROD 7x%0d", lim(3)), `LKB_OP_PROD, 7, lim(3), lim(3));
+    t = new($sformatf("PROD %0dx%0d", lim_a(7), lim(3)), `LKB_OP_PROD, lim_a(7), lim(3), lim(3));
     run_case(t);
     t = new("PRODNT 2xs", `LKB_OP_PRODNT, 2, MAX_WORDS, MAX_WORDS);
     run_case(t);
@@ -537,6 +593,17 @@ module lkb_mmarray_smoke_tb;
     end
 
     check(alarms == 0, $sformatf("%0d alarms on fault-free runs", alarms));
+
+    // Lengths outside the contract
+    fault_phase = 1'b1;
+    run_bad_length("MM len_a = 0", `LKB_OP_MM, 0, lim(2) + 1, lim(2));
+    run_bad_length("MM len_a = MAX_WORDS + 3", `LKB_OP_MM, MAX_WORDS + 3, lim(2) + 1, lim(2));
+    run_bad_length("MM len_a = 254", `LKB_OP_MM, 254, lim(2) + 1, lim(2));
+    run_bad_length("MM len_n = 0", `LKB_OP_MM, 2, 1, 0);
+    run_bad_length("MM len_n = MAX_WORDS + 1", `LKB_OP_MM, 2, 2, MAX_WORDS + 1);
+    run_bad_length("PROD len_b = 0", `LKB_OP_PROD, 2, 0, lim(2));
+    run_bad_length("PROD len_b = MAX_WORDS + 2", `LKB_OP_PROD, 2, MAX_WORDS + 2, lim(2));
+    fault_phase = 1'b0;
 
     // Fault probes: each forced fault must raise its own source, then flush and a clean run
     fault_phase = 1'b1;

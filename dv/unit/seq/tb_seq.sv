@@ -95,6 +95,7 @@ class Scenario;
   int retry_at = -1;
   int abort_at = -1;
   int corrupt_at = -1;
+  bit corrupt_out = 0;
   int stop_at = -1;
   int force_at = -1;
   int force_kind = 0;
@@ -236,6 +237,8 @@ class SeqEnv;
   int io_base;
   int job_s;
   bit out_written;
+  bit out_read;
+  bit out_checked;
   int slot_len[64];
   bit slot_valid[64];
 
@@ -628,6 +631,8 @@ class SeqEnv;
           // a fault that no concurrent check saw: flip one bit of the committed result
           mem.mem[cur.d_bank][cur.d_addr] ^= 32'h0000_0010;
         end
+        if (sc.corrupt_out && cur.writes_d() && cur.d_bank == `LKB_BANK_HB)
+          mem.mem[cur.d_bank][cur.d_addr+cur.ld-1] ^= 32'h0100_0000;
         vif.op_commit = 1;
         vif.commit_chain = cur.chain[0];
         last_commit = cycle;
@@ -642,7 +647,21 @@ class SeqEnv;
           slot_valid[cur.d_slot] = 1;
           slot_len[cur.d_slot]   = cur.ld;
         end
-        if (cur.writes_d() && cur.d_bank == `LKB_BANK_HB) out_written = 1;
+        if (cur.writes_d() && cur.d_bank == `LKB_BANK_HB) begin
+          out_written = 1;
+          out_read = 0;
+          out_checked = 0;
+        end
+
+        // A release must read the whole output region back, and a later compare must
+        // find equal (RSA_CRT compares S^e, the other jobs compare the region itself)
+        if (out_written &&
+            ((cur.reads_a() && cur.a_bank == `LKB_BANK_HB && cur.a_addr == io_base + 256 &&
+              cur.la == job_s) ||
+             (cur.reads_b() && cur.b_bank == `LKB_BANK_HB && cur.b_addr == io_base + 256 &&
+              cur.lb == job_s)))
+          out_read = 1;
+        if (cur.code == `LKB_OP_CMP && f.eq && out_read) out_checked = 1;
       end
     end
     if (cycle == retry_at_cycle) begin
@@ -737,6 +756,7 @@ class SeqEnv;
 
     if (vif.slot_open) begin
       if (slot_open_seen) err("second slot_open");
+      if (!out_checked) err("slot_open without a read-back of the output region");
       slot_open_seen = 1;
     end
 
@@ -783,6 +803,8 @@ class SeqEnv;
       slot_len[i]   = 0;
     end
     out_written = 0;
+    out_read = 0;
+    out_checked = 0;
     q.delete();
     schedule.delete();
     mm_expect_cyc.delete();
@@ -1075,6 +1097,15 @@ module tb_seq;
     sc.expect_status = `LKB_STAT_VERIFY;
     sc.expect_alarm_src = `LKB_ASRC_VERIFY;
     env.run_job(find("crt_4w"), sc, tag++);
+
+    // An output region damaged after its write must not be released
+    sc = plain();
+    sc.label = "release-bad";
+    sc.corrupt_out = 1;
+    sc.expect_status = `LKB_STAT_VERIFY;
+    sc.expect_alarm_src = `LKB_ASRC_VERIFY;
+    env.run_job(find("montmul_4w"), sc, tag++);
+    env.run_job(find("modexp_2w_e128"), sc, tag++);
 
     // Stop during a job, then a normal job after the sweep
     sc = plain();
