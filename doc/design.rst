@@ -440,11 +440,12 @@ count and ``job_end``.
 ==========  ===================================================================
 Job         Steps
 ==========  ===================================================================
-MONTMUL     Setup of N' and Ñ, one MM of A and B, CANON, release.
-            Returns A·B·R^(-1) mod N with R = 2^(32(s+3)).
+MONTMUL     Setup of N' and Ñ, one MM of A and B, CANON into a working slot,
+            release. Returns A·B·R^(-1) mod N with R = 2^(32(s+3)).
 MODEXP      Setup, to-Montgomery of the base, 16-entry table (table[0] = R mod
             N), then for every 4-bit window four squarings and one multiplication
-            by the table entry, from-Montgomery, CANON, release.
+            by the table entry, from-Montgomery, CANON into a working slot,
+            release.
 RSA_CRT     Setup for p and q, m mod p and m mod q, both exponentiations in
             lockstep, m_q reduced mod p by one CANON, Garner h = qinv·(m_p - m_q)
             mod p, S = m_q + q·h, verification S^e mod N == m mod N with S read
@@ -471,6 +472,11 @@ the verification reads S back from that slot. lkb_seq opens the slot
 (``slot_open``) only after the compare succeeds and its count of committed
 operations equals the count that the lengths give. Every other ending clears
 the output slot with the slot-clear writer before the completion is pushed.
+MONTMUL and MODEXP release by copying the canonical result from its working
+slot (slot 12) into the output slot and comparing the output slot against the
+working slot with CMP. Both streams are tag-checked, and a mismatch ends the
+job like a verification mismatch. So every job reads its output slot back
+before the slot opens.
 
 Protection: the loop counters, the job lengths and the window decode are
 duplicated and compared every cycle; state codes are at Hamming distance 3 or
