@@ -383,7 +383,12 @@ duplicated counters
 ============================  ======================  ==============================
 
 Only the first four may lead to retirement. The alarm's detail field holds
-the operation's slot of D for every array alarm.
+the operation's slot of D for every array alarm. PE_CSA and PE_REG name word
+j when the faulty tree worked, or the faulty register was loaded, in cycle
+x + 1 + j of the pass (x is the resolve cycle), which is the cycle in which
+the product stage takes operand word j and the accumulate stage forms output
+word j. In the fix pass j counts from the first word of T + q_f·N. PE_QADD
+and PE_PASS name word 0.
 
 Retirement
 ~~~~~~~~~~

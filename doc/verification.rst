@@ -104,8 +104,8 @@ assertion stops the run or the cycle watchdog fires. A build error or a
 wall-clock time-out is an error, and an error fails ``make mutants``.
 
 The shares of lkb_opmem, lkb_regs, lkb_fmgr and lkb_seq run in CI. Of their
-17 rows, 16 are killed and one (row 29) is waived with its reason in the
-table. The rows of lkb_mmarray, lkb_fadd and lkb_resid have not been run,
+17 rows, 16 are killed and one (row 29) survives and is waived with its
+reason in the table. A row whose line has moved is found again by its text. The rows of lkb_mmarray, lkb_fadd and lkb_resid have not been run,
 because their own test (``test-datapath``) still has known failures.
 
 Known issues
@@ -114,27 +114,33 @@ Known issues
 Each line is a test that fails, a target that is missed, a feature that is
 not built yet, or a weakness found by a probe or by reasoning.
 
-- RSA-2048 CRT takes 384,493 cycles against the limit of 360,000. The array
-  accepts one multiplication at a time, so the p and q chains do not overlap.
+- RSA-2048 CRT takes 384,493 cycles against the limit of 360,000
+  (``test-top`` reports it as a known issue). The array accepts one
+  multiplication at a time, so the p and q chains do not overlap, and the
+  datapath test ``inflight`` (full size) fails for the same reason: an s = 32
+  pair takes 246 cycles against about 214.
 - RSA-4096 and the one-PE-retired job targets have not been measured.
 - Timing is not closed. The whole design misses 480 MHz by 6,505 ps because
-  the retirement bypass lets words cross many retired PEs in one cycle, and by
-  470 ps with no PE retired (``doc/synthesis.rst`` lists the fixes).
+  the retirement bypass is a plain multiplexer, so words can cross many
+  retired PEs in one cycle, and by 470 ps with no PE retired. Some of the
+  fixes in ``doc/synthesis.rst`` are in the RTL now (registered ring ends,
+  registered PE controls and input residue, a kept duplicate quotient adder
+  in ``lkb_mmqadd``) and synthesis has not been run again since.
 - One PE synthesizes to about 59,000 cells, so the 32 PEs are about 1.9
   million cells against the architecture's estimate of about 300,000 for the
   whole array.
-- Synthesis merges the two quotient adders of a PE, so ``PE_QADD`` cannot fire
-  in the netlist.
-- ``test-datapath``: ``fault_link`` names word 4 where word 3 is expected
-  (the PE_CSA and PE_REG alarms number words differently); at full size
-  ``flush`` leaves ``res_valid`` high after the array stops, ``mmfew`` (two
-  active PEs, outside the retirement limit) overflows the ring buffer, and
-  ``inflight`` starts the second chain after 121 cycles against 107.
-- ``test-top`` ``abort``: a MONTMUL with an even modulus flushes the array and
-  the same ``res_valid`` fault stops the run on a bound assertion.
-- Not built yet: SymbiYosys proofs, line and branch coverage, the kyupy
-  detection-coverage measurement, the 2,000-flip recovery campaign with
-  snapshots, the layout (``make pnr``) and the gate-level check from X.
+- The ring buffer is sized for at most four retired PEs, so the datapath test
+  ``mmfew`` (two active PEs at full size and s = 127) overflows it and stops
+  on a bound assertion.
+- A fault on the fix bus raises FIXBUS together with a PE_CSA alarm that names
+  the PE doing the fix pass, and the array reports one alarm per cycle with
+  the PE sources first. That PE is spared only because the word index differs
+  between the tries; if it matched, a healthy PE would be retired.
+- Some single flips always end in an abort rather than a recovery: a flip of
+  a job length register (the rollback does not restore it) and a flip on the
+  write path during exponentiation (the value is committed, and the retries
+  of the next operation read the same bad data).
+- lkb_mmarray does not range-check len_b of an MM.
 - lkb_fadd has no check on the control registers that both lanes share, and
   vector operations have no residue prediction, so their result tags are
   taken on trust.
@@ -144,5 +150,12 @@ not built yet, or a weakness found by a probe or by reasoning.
   read an exponent row, beyond the two-cycle issue rule, and it sets up the N
   context of RSA_CRT in full instead of from the p and q contexts.
 - The slot-tag valid bits have no ECC.
-- CI takes longer than its ten-minute aim, mostly in building the full-size
-  models.
+- Mutant row 29 survives and is waived with its reason in the table; it has
+  not been shown equivalent with eqy. The mutant rows of lkb_mmarray,
+  lkb_fadd and lkb_resid have not been run.
+- Not built yet: SymbiYosys proofs, line and branch coverage, the kyupy
+  detection-coverage measurement, the 2,000-flip recovery campaign with
+  snapshots, the layout (``make pnr``) and the gate-level check from X.
+- CI takes about 25 minutes against its ten-minute aim. Verilator emits a
+  separate copy of the PE for each of the 32 instances, so the full-size
+  models take several minutes to build.

@@ -168,7 +168,12 @@ def apply(row, workdir):
         lines = handle.readlines()
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
-        return None
+        # The line may have moved; it is gone only if its text is not there
+        # exactly once
+        matches = [i + 1 for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
+        if len(matches) != 1:
+            return None
+        number = matches[0]
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.writelines(lines)

@@ -17,6 +17,7 @@ TB := $(addprefix $(ROOT)/dv/unit/opmem/,lkb_opmem_tb_pkg.sv lkb_opmem_if.sv lkb
 all: test
 
 $(SIM): $(RTL) $(TB)
+	mkdir -p $(BUILD)
 	verilator --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique \
 	  -I$(RTL_DIR) --top-module lkb_opmem_tb -Mdir $(BUILD)/obj -o lkb_opmem_tb \
 	  -j 4 -CFLAGS -O1 $(RTL) $(TB) > $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)
