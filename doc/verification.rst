@@ -156,6 +156,6 @@ not built yet, or a weakness found by a probe or by reasoning.
 - Not built yet: SymbiYosys proofs, line and branch coverage, the kyupy
   detection-coverage measurement, the 2,000-flip recovery campaign with
   snapshots, the layout (``make pnr``) and the gate-level check from X.
-- CI takes about 25 minutes against its ten-minute aim. Verilator emits a
+- CI takes about 15 minutes on eight cores against its ten-minute aim. Verilator emits a
   separate copy of the PE for each of the 32 instances, so the full-size
   models take several minutes to build.
