@@ -548,6 +548,18 @@ module lkb_mmarray #(
   wire [NUM_PE-1:0] pe_err_qadd;
   wire [NUM_PE-1:0] pe_err_pass;
   wire [NUM_PE-1:0] pe_err_ctl;
+  wire [NUM_PE-1:0] pe_err_fix;
+  wire [NUM_PE-1:0] pe_m_link_valid;
+  wire [NUM_PE-1:0] pe_m_link_first;
+  wire [NUM_PE*WW-1:0] pe_m_link_sum;
+  wire [NUM_PE*(WW+1)-1:0] pe_m_link_carry;
+  wire [NUM_PE-1:0] pe_m_link_sum_par;
+  wire [NUM_PE-1:0] pe_m_link_carry_par;
+  wire [NUM_PE-1:0] pe_m_op_valid;
+  wire [NUM_PE*WW-1:0] pe_m_op_b;
+  wire [NUM_PE-1:0] pe_m_op_b_par;
+  wire [NUM_PE*WW-1:0] pe_m_op_nt;
+  wire [NUM_PE-1:0] pe_m_op_nt_par;
   wire [NUM_PE*`LKB_WIDX_W-1:0] pe_err_word;
   wire [NUM_PE*`LKB_ITER_W-1:0] pe_err_iter;
   wire [NUM_PE-1:0] pe_busy;
@@ -601,18 +613,17 @@ module lkb_mmarray #(
           .s_op_nt_par     (op_nt_par[k]),
           .fix_word        (fix_word_reg),
           .fix_par         (fix_par_reg),
-          .m_link_valid    (link_valid[k+1]),
-          .m_link_first    (link_first[k+1]),
-          .m_link_sum      (link_sum[(k+1)*WW+:WW]),
-          .m_link_carry    (link_carry[(k+1)*(WW+1)+:WW+1]),
-          .m_link_sum_par  (link_sum_par[k+1]),
-          .m_link_carry_par(link_carry_par[k+1]),
-          .link_raw        (pe_link_raw[k*(LINK_W+1)+:LINK_W+1]),
-          .m_op_valid      (op_valid[k+1]),
-          .m_op_b          (op_b[(k+1)*WW+:WW]),
-          .m_op_b_par      (op_b_par[k+1]),
-          .m_op_nt         (op_nt[(k+1)*WW+:WW]),
-          .m_op_nt_par     (op_nt_par[k+1]),
+          .m_link_valid    (pe_m_link_valid[k]),
+          .m_link_first    (pe_m_link_first[k]),
+          .m_link_sum      (pe_m_link_sum[k*WW+:WW]),
+          .m_link_carry    (pe_m_link_carry[k*(WW+1)+:WW+1]),
+          .m_link_sum_par  (pe_m_link_sum_par[k]),
+          .m_link_carry_par(pe_m_link_carry_par[k]),
+          .m_op_valid      (pe_m_op_valid[k]),
+          .m_op_b          (pe_m_op_b[k*WW+:WW]),
+          .m_op_b_par      (pe_m_op_b_par[k]),
+          .m_op_nt         (pe_m_op_nt[k*WW+:WW]),
+          .m_op_nt_par     (pe_m_op_nt_par[k]),
           .emit_valid      (pe_emit_valid[k]),
           .emit_word       (pe_emit_word[k*`LKB_CSW_W+:`LKB_CSW_W]),
           .emit_par        (pe_emit_par[k*2+:2]),
@@ -625,10 +636,33 @@ module lkb_mmarray #(
           .err_qadd        (pe_err_qadd[k]),
           .err_pass        (pe_err_pass[k]),
           .err_ctl         (pe_err_ctl[k]),
+          .err_fix         (pe_err_fix[k]),
           .err_word        (pe_err_word[k*`LKB_WIDX_W+:`LKB_WIDX_W]),
           .err_iter        (pe_err_iter[k*`LKB_ITER_W+:`LKB_ITER_W]),
           .busy            (pe_busy[k])
       );
+
+      // Combinational retirement bypass, kept here until the registered bypass replaces it
+      assign link_valid[k+1] = retired_mask[k] ? link_valid[k] : pe_m_link_valid[k];
+      assign link_first[k+1] = retired_mask[k] ? link_first[k] : pe_m_link_first[k];
+      assign link_sum[(k+1)*WW+:WW] = retired_mask[k] ? link_sum[k*WW+:WW] :
+          pe_m_link_sum[k*WW+:WW];
+      assign link_carry[(k+1)*(WW+1)+:WW+1] = retired_mask[k] ? link_carry[k*(WW+1)+:WW+1] :
+          pe_m_link_carry[k*(WW+1)+:WW+1];
+      assign link_sum_par[k+1] = retired_mask[k] ? link_sum_par[k] : pe_m_link_sum_par[k];
+      assign link_carry_par[k+1] = retired_mask[k] ? link_carry_par[k] : pe_m_link_carry_par[k];
+      assign op_valid[k+1] = retired_mask[k] ? op_valid[k] : pe_m_op_valid[k];
+      assign op_b[(k+1)*WW+:WW] = retired_mask[k] ? op_b[k*WW+:WW] : pe_m_op_b[k*WW+:WW];
+      assign op_b_par[k+1] = retired_mask[k] ? op_b_par[k] : pe_m_op_b_par[k];
+      assign op_nt[(k+1)*WW+:WW] = retired_mask[k] ? op_nt[k*WW+:WW] : pe_m_op_nt[k*WW+:WW];
+      assign op_nt_par[k+1] = retired_mask[k] ? op_nt_par[k] : pe_m_op_nt_par[k];
+      assign pe_link_raw[k*(LINK_W+1)+:LINK_W+1] = {
+        pe_m_link_valid[k],
+        pe_m_link_carry_par[k],
+        pe_m_link_sum_par[k],
+        pe_m_link_carry[k*(WW+1)+:WW+1],
+        pe_m_link_sum[k*WW+:WW]
+      };
     end
   endgenerate
 
@@ -932,7 +966,7 @@ module lkb_mmarray #(
     if (pe_hit) src_sel = pe_src;
     else if (ring_par_err) src_sel = `LKB_ASRC_RING;
     else if (feed_par_err || a_par_err) src_sel = `LKB_ASRC_FEED;
-    else if (fix_par_err) src_sel = `LKB_ASRC_FIXBUS;
+    else if (fix_par_err || (|pe_err_fix)) src_sel = `LKB_ASRC_FIXBUS;
     else if (ctl_err) src_sel = `LKB_ASRC_ARR_CTL;
   end
 

@@ -54,9 +54,6 @@ module lkb_mmpe (
     output wire                   m_link_sum_par,
     output wire                   m_link_carry_par,
 
-    // Link register without the bypass, for the ring buffer
-    output wire [2*`LKB_WORD_W+3:0] link_raw,
-
     // Operand words to downstream
     output wire                   m_op_valid,
     output wire [`LKB_WORD_W-1:0] m_op_b,
@@ -79,6 +76,7 @@ module lkb_mmpe (
     output wire                   err_qadd,
     output wire                   err_pass,
     output wire                   err_ctl,
+    output wire                   err_fix,
     output wire [`LKB_WIDX_W-1:0] err_word,
     output wire [`LKB_ITER_W-1:0] err_iter,
     output wire                   busy
@@ -220,6 +218,7 @@ module lkb_mmpe (
   reg err_qadd_reg;
   reg err_pass_reg;
   reg err_ctl_reg;
+  reg err_fix_reg;
   reg [`LKB_WIDX_W-1:0] err_word_reg;
   reg [`LKB_ITER_W-1:0] err_iter_reg;
 
@@ -786,6 +785,7 @@ module lkb_mmpe (
       err_qadd_reg <= 1'b0;
       err_pass_reg <= 1'b0;
       err_ctl_reg  <= 1'b0;
+      err_fix_reg  <= 1'b0;
       err_word_reg <= {`LKB_WIDX_W{1'b0}};
       err_iter_reg <= {`LKB_ITER_W{1'b0}};
     end else begin
@@ -794,28 +794,25 @@ module lkb_mmpe (
       err_qadd_reg <= qadd_err && !retired;
       err_pass_reg <= pass_mismatch && !retired;
       err_ctl_reg <= (count_err || link_start_err) && !retired;
+      err_fix_reg <= fix_on_reg && ((^fix_prev_reg) ^ fix_prev_par_reg) && !retired;
       err_word_reg <= (normal_start || fix_start || pass_mismatch) ? 8'd0 : word_now;
       err_iter_reg <= (normal_start || fix_start) ? start_iter :
           (pass_mismatch ? chk_iter_reg : iter_reg);
     end
   end
 
-  // Retirement bypass
-  assign m_link_valid = retired ? s_link_valid : link_valid_reg;
-  assign m_link_first = retired ? s_link_first : link_first_reg;
-  assign m_link_sum = retired ? s_link_sum : link_sum_reg;
-  assign m_link_carry = retired ? s_link_carry : link_carry_reg;
-  assign m_link_sum_par = retired ? s_link_sum_par : link_sum_par_reg;
-  assign m_link_carry_par = retired ? s_link_carry_par : link_carry_par_reg;
-  assign m_op_valid = retired ? s_op_valid : op2_valid_reg;
-  assign m_op_b = retired ? s_op_b : op2_b_reg;
-  assign m_op_b_par = retired ? s_op_b_par : op2_b_par_reg;
-  assign m_op_nt = retired ? s_op_nt : op2_nt_reg;
-  assign m_op_nt_par = retired ? s_op_nt_par : op2_nt_par_reg;
-
-  assign link_raw = {
-    link_valid_reg, link_carry_par_reg, link_sum_par_reg, link_carry_reg, link_sum_reg
-  };
+  // Own link and operand registers; the retirement bypass is built by the array
+  assign m_link_valid = link_valid_reg;
+  assign m_link_first = link_first_reg;
+  assign m_link_sum = link_sum_reg;
+  assign m_link_carry = link_carry_reg;
+  assign m_link_sum_par = link_sum_par_reg;
+  assign m_link_carry_par = link_carry_par_reg;
+  assign m_op_valid = op2_valid_reg;
+  assign m_op_b = op2_b_reg;
+  assign m_op_b_par = op2_b_par_reg;
+  assign m_op_nt = op2_nt_reg;
+  assign m_op_nt_par = op2_nt_par_reg;
 
   assign emit_valid = emit_valid_reg && !retired;
   assign emit_word = emit_word_reg;
@@ -830,6 +827,7 @@ module lkb_mmpe (
   assign err_qadd = err_qadd_reg;
   assign err_pass = err_pass_reg;
   assign err_ctl = err_ctl_reg;
+  assign err_fix = err_fix_reg;
   assign err_word = err_word_reg;
   assign err_iter = err_iter_reg;
   assign busy = acc_on_reg || fix_on_reg || count_chk_reg || chk_pending_reg;
