@@ -13,9 +13,11 @@ rtl/lkb_fadd_out.v
 rtl/lkb_fifo.v
 rtl/lkb_fmgr.v
 rtl/lkb_mmarray.v
+rtl/lkb_mmbypass.v
 rtl/lkb_mmcsa.v
 rtl/lkb_mmpe.v
 rtl/lkb_mmqadd.v
+rtl/lkb_mmsched.v
 rtl/lkb_opmem.v
 rtl/lkb_ram_2048x39.v
 rtl/lkb_regs.v

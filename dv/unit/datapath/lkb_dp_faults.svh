@@ -308,6 +308,61 @@ task automatic fault_tag();
   if (committed) check_mm(op, a, b, r);
 endtask
 
+// Lengths outside the contract, and a ring with no active PE, must raise ARR_CTL and run nothing.
+// No result word reaches lkb_fadd, so the test flushes after the alarm, as lkb_fmgr would.
+task automatic bad_array_op(lkb_dp_op op, string name);
+  int waited = 0;
+  int words = 0;
+  alarm_mark    = alarms.size();
+  expect_alarms = 1'b1;
+  issue(op);
+  while (alarms.size() == alarm_mark && waited < 500) begin
+    if (res_valid) words++;
+    tick();
+    waited++;
+  end
+  alarm_check_only(op, `LKB_ASRC_ARR_CTL, -1, name);
+  score.check(words == 0, $sformatf("%s: %0d result words before the alarm", name, words));
+  flush_now();
+  wait_cycles(4);
+  expect_alarms = 1'b0;
+endtask
+
+task automatic fault_len();
+  int s = MAX_WORDS >= 8 ? 8 : MAX_WORDS;
+  big_t n = rng.modulus(s);
+  big_t a = rng.big(s + 1);
+  big_t b = rng.big_below(n << 1, s + 1);
+  lkb_mm_result r = lkb_dp_ref::mm(a, s + 1, b, n);
+  lkb_dp_op op;
+  bit committed;
+  load_ctx(`LKB_CTX_N, n, s);
+  op = mm_op(0, `LKB_CTX_N, s + 1);
+  load_operands(op, a, b);
+
+  op.len_b = 0;
+  bad_array_op(op, "fault_len MM len_b = 0");
+  op.len_b = MAX_WORDS + 2;
+  bad_array_op(op, "fault_len MM len_b = MAX_WORDS + 2");
+  op.len_b = s + 1;
+  op.len_a = 0;
+  bad_array_op(op, "fault_len MM len_a = 0");
+  op.len_a = s + 1;
+  op.len_n = MAX_WORDS + 1;
+  bad_array_op(op, "fault_len MM len_n = MAX_WORDS + 1");
+  op.len_n = s;
+
+  // Every PE retired
+  set_retired('1);
+  bad_array_op(op, "fault_len no active PE");
+  set_retired('0);
+
+  // The good operation still runs afterwards
+  run_op(op, committed);
+  score.check(committed, "fault_len: MM after the refused ones did not commit");
+  if (committed) check_mm(op, a, b, r);
+endtask
+
 task automatic run_fault_test(input string name, output bit known);
   known = 1;
   case (name)
@@ -319,6 +374,7 @@ task automatic run_fault_test(input string name, output bit known);
     "fault_ring": fault_ring();
     "fault_prodnt": fault_prodnt();
     "fault_tag": fault_tag();
+    "fault_len": fault_len();
     default: known = 0;
   endcase
 endtask

@@ -272,7 +272,10 @@ module lkb_dp_tb;
         if (resid_alarm_valid)
           score.check(0, {"alarm on a fault-free run, resid ", alarm_text(resid_alarm)});
       end
-      if (arr_alarm_valid || fadd_alarm_valid || resid_alarm_valid) alarm_pending <= 1'b1;
+      // A flush from the test itself stands for the fault manager's own, so it also drops the
+      // alarms seen so far
+      if (tb_flush) alarm_pending <= 1'b0;
+      else if (arr_alarm_valid || fadd_alarm_valid || resid_alarm_valid) alarm_pending <= 1'b1;
 
       if (q_valid) q_seen[q_chain].push_back(q_data);
       if (qf_valid) qf_seen[qf_chain].push_back(qf_data);

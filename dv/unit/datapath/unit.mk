@@ -9,6 +9,7 @@ DP_RTL = $(RTL_DIR)/lkb_fifo.v $(sort $(wildcard $(RTL_DIR)/lkb_mm*.v $(RTL_DIR)
 DP_CHECKERS = $(wildcard \
 	$(RTL_DIR)/checkers/lkb_fifo_chk.sv \
 	$(RTL_DIR)/checkers/lkb_mmarray_chk.sv \
+	$(RTL_DIR)/checkers/lkb_mmsched_chk.sv \
 	$(RTL_DIR)/checkers/lkb_fadd_chk.sv \
 	$(RTL_DIR)/checkers/lkb_resid_chk.sv)
 
@@ -23,18 +24,18 @@ DP_DEPS = $(DP_RTL) $(DP_CHECKERS) $(DP_TB) $(DP_DIR)/lkb_dp_faults.svh $(RTL_DI
 DP_VFLAGS = --binary --timing --assert -Wno-fatal \
 	--x-assign unique --x-initial unique \
 	-I$(RTL_DIR) -I$(DP_DIR) --top-module lkb_dp_tb \
-	--output-split 20000 --output-split-cfuncs 2000 -j 0
+	--output-split 20000 --output-split-cfuncs 2000 -j $(JOBS)
 
 DP_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 DP_TESTS := model mm mmlong mmfew prod inflight vec cycles qloop flush \
 	fault_csa fault_pp fault_qadd fault_link fault_fadd fault_ring \
-	fault_prodnt fault_tag
+	fault_prodnt fault_tag fault_len
 
 # Known failures, listed in doc/verification.rst: they run and are reported, and
 # do not fail the target. Any other failure does.
 DP_KNOWN_FAIL_reduced :=
-DP_KNOWN_FAIL_full := mmfew inflight
+DP_KNOWN_FAIL_full := mmfew
 
 # The reduced build (4 PEs, 16 words) runs every test; the full build adds
 # the sizes and cycle budgets that only 32 PEs and 128 words can show

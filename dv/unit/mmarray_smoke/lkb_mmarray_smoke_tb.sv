@@ -332,9 +332,10 @@ module lkb_mmarray_smoke_tb;
     ctx_res_b  = {2{mm_model::residue(t.b, t.len_b)}};
     ctx_res_nt = {2{mm_model::residue(t.nt, t.len_n)}};
 
-    // Inputs change on the falling edge, away from the sampling edge
+    // Inputs change on the falling edge, away from the sampling edge. Every case runs on chain 0,
+    // so the next one waits for the array to be idle, not only ready for the other chain.
     @(negedge clk);
-    while (!ready && waited < WATCHDOG) begin
+    while (!(ready && idle) && waited < WATCHDOG) begin
       @(negedge clk);
       waited++;
     end
@@ -374,7 +375,7 @@ module lkb_mmarray_smoke_tb;
     issue_case(t, issue_cycle);
 
     waited = 0;
-    while (!(result_lasts > 0 && ready) && waited < WATCHDOG) begin
+    while (!(result_lasts > 0 && idle) && waited < WATCHDOG) begin
       @(negedge clk);
       waited++;
     end
@@ -394,14 +395,19 @@ module lkb_mmarray_smoke_tb;
       check(result == expect_prod, $sformatf(
             "%s: product %0h, expected %0h", t.name, result[255:0], expect_prod[255:0]));
     end
-    // Pass i starts at round * max(2P, W) + 2 * position after the first pass
+    // Pass i runs on the (i mod A)-th active slot k of round i / A and starts at
+    // round * max(2P, W) + 2k, whatever the retired slots
     begin
-      int active = NUM_PE - $countones(retired_mask);
+      int active_slots[$];
+      int active;
       int words = (t.opc == `LKB_OP_MM) ? t.len_n + 3 : t.len_b + 2;
-      int period = (2 * active > words) ? 2 * active : words;
+      int period = (2 * NUM_PE > words) ? 2 * NUM_PE : words;
       bit timing_ok = (resolve_cycles.size() == m);
+      for (int k = 0; k < NUM_PE; k++) if (!retired_mask[k]) active_slots.push_back(k);
+      active = active_slots.size();
       for (int i = 0; i < resolve_cycles.size() && timing_ok; i++) begin
-        if (resolve_cycles[i] - resolve_cycles[0] != (i / active) * period + 2 * (i % active)) begin
+        if (resolve_cycles[i] - resolve_cycles[0] !=
+            (i / active) * period + 2 * (active_slots[i % active] - active_slots[0])) begin
           timing_ok = 0;
         end
       end
@@ -421,11 +427,11 @@ module lkb_mmarray_smoke_tb;
       0: force u_mmarray.g_pe[PE_ONE].u_pe.pp_rows[3*65+12] = 1'b1;
       1: force u_mmarray.g_pe[PE_TWO].u_pe.link_sum_reg[7] = 1'b1;
       2: force u_mmarray.g_pe[0].u_pe.rs_main[3] = 1'b1;
-      3: force u_mmarray.res_b_reg = 16'h1234;
+      3: force u_mmarray.g_sched[0].u_sched.res_b_reg = 16'h1234;
       4: force u_mmarray.feed_b_reg[5] = 1'b1;
       5: force u_mmarray.fix_word_reg[9] = 1'b1;
       6: force u_mmarray.ring_out[4] = 1'b1;
-      7: force u_mmarray.iter_dup_reg = 8'd77;
+      7: force u_mmarray.g_sched[0].u_sched.iter_inv_reg = 8'd77;
       8: force u_mmarray.g_pe[PE_LAST].u_pe.acc_carry[9] = 1'b1;
       9: force u_mmarray.g_pe[PE_LAST].u_pe.u_acc_tree.g_layer[0].g_fa[0].s[9] = 1'b1;
       default: ;
@@ -437,11 +443,11 @@ module lkb_mmarray_smoke_tb;
       0: release u_mmarray.g_pe[PE_ONE].u_pe.pp_rows[3*65+12];
       1: release u_mmarray.g_pe[PE_TWO].u_pe.link_sum_reg[7];
       2: release u_mmarray.g_pe[0].u_pe.rs_main[3];
-      3: release u_mmarray.res_b_reg;
+      3: release u_mmarray.g_sched[0].u_sched.res_b_reg;
       4: release u_mmarray.feed_b_reg[5];
       5: release u_mmarray.fix_word_reg[9];
       6: release u_mmarray.ring_out[4];
-      7: release u_mmarray.iter_dup_reg;
+      7: release u_mmarray.g_sched[0].u_sched.iter_inv_reg;
       8: release u_mmarray.g_pe[PE_LAST].u_pe.acc_carry[9];
       9: release u_mmarray.g_pe[PE_LAST].u_pe.u_acc_tree.g_layer[0].g_fa[0].s[9];
       default: ;
@@ -601,6 +607,8 @@ module lkb_mmarray_smoke_tb;
     run_bad_length("MM len_a = 254", `LKB_OP_MM, 254, lim(2) + 1, lim(2));
     run_bad_length("MM len_n = 0", `LKB_OP_MM, 2, 1, 0);
     run_bad_length("MM len_n = MAX_WORDS + 1", `LKB_OP_MM, 2, 2, MAX_WORDS + 1);
+    run_bad_length("MM len_b = 0", `LKB_OP_MM, 2, 0, lim(2));
+    run_bad_length("MM len_b = MAX_WORDS + 2", `LKB_OP_MM, 2, MAX_WORDS + 2, lim(2));
     run_bad_length("PROD len_b = 0", `LKB_OP_PROD, 2, 0, lim(2));
     run_bad_length("PROD len_b = MAX_WORDS + 2", `LKB_OP_PROD, 2, MAX_WORDS + 2, lim(2));
     fault_phase = 1'b0;

@@ -1,0 +1,58 @@
+// Bound assertions for lkb_mmsched
+
+`include "lkb_defs.vh"
+
+module lkb_mmsched_chk (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       run,
+    input wire       fire,
+    input wire       slot_active,
+    input wire       head_act,
+    input wire       feed_load,
+    input wire [2:0] a_count,
+    input wire [2:0] b_count,
+    input wire [2:0] nt_count,
+    input wire [2:0] n_count,
+    input wire [8:0] free_in
+);
+
+  // Operand queues stay within their four rows
+  a_fifo_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      a_count <= 3'd4 && b_count <= 3'd4 && nt_count <= 3'd4 && n_count <= 3'd4);
+
+  // Passes, the head and the feed belong to a running operation, and passes go to active slots
+  a_fire_run :
+  assert property (@(posedge clk) disable iff (!rst_n) fire |-> run && slot_active);
+  a_head_run :
+  assert property (@(posedge clk) disable iff (!rst_n) head_act || feed_load |-> run);
+
+  // The release count only falls while no pass starts
+  a_free_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      fire
+  ) && $past(
+      free_in
+  ) != 9'd0 && $past(
+      run
+  ) && run |-> free_in == $past(
+      free_in
+  ) - 9'd1);
+
+endmodule
+
+bind lkb_mmsched lkb_mmsched_chk u_mmsched_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .run        (run),
+    .fire       (fire_now),
+    .slot_active(slot_active),
+    .head_act   (head_go),
+    .feed_load  (feed_go),
+    .a_count    (a_count_reg),
+    .b_count    (fq_count_reg),
+    .nt_count   (nq_count_reg),
+    .n_count    (xq_count_reg),
+    .free_in    (free_in_reg)
+);
