@@ -318,14 +318,16 @@ product into lkb_fadd, which checks the two lowest words and adds one.
 Array
 -----
 
-Passes and stages
-~~~~~~~~~~~~~~~~~
+Slots and passes
+~~~~~~~~~~~~~~~~
 
-One iteration is one pass of a PE over the words of T. Iteration i goes to the
-i-th active PE in ring order, starting at PE 0 for every operation. T words
-travel from PE to PE in carry-save form through the link register of each PE.
-The operand words b_j and ñ_j travel beside them through two registers per hop,
-and a_i is latched by the PE at the start of its pass.
+The ring has NUM_PE slots. Each slot holds a PE and a retirement bypass
+(``lkb_mmbypass``), and a registered mask picks the output of one of them, so a
+word never crosses more than one slot in a cycle. One iteration is one pass of
+a PE over the words of T. T words travel from slot to slot in carry-save form
+through the link register of each PE. The operand words b_j and ñ_j travel
+beside them through two registers per hop, and a_i is latched by the PE at the
+start of its pass.
 
 A PE has three register stages:
 
@@ -345,11 +347,56 @@ word-0 products in its product register at the end of x_k + 1. Output word 1
 leaves at the end of x_k + 2, so PE k+1 resolves q_(k+1) at x_k + 2 and PE k+2
 resolves q_(k+2) at exactly x_k + 4. The start spacing is two cycles.
 
-A pass covers s+3 words of T. After the last active PE, T goes through the
-ring buffer to PE 0 for the next round. When s+3 is more than twice the number
-of active PEs, the buffer holds the words while PE 0 finishes its previous
-pass, at most s+3-2P words. B and Ñ enter the ring at PE 0 and every round
-re-reads them from their banks.
+Schedule
+~~~~~~~~
+
+Every operation has its own schedule (``lkb_mmsched``, one per chain). A
+schedule walks the physical slots in rounds. Slot k of a round comes up at the
+round start plus 2k, and an active slot then starts the next pass while a
+retired slot starts none. Iterations therefore go to the active slots in ring
+order, and the fix pass goes to the next active slot after the last iteration,
+in a new round if the last iteration took the last active slot. Rounds are
+max(2·NUM_PE, W) cycles apart whatever the mask, where W is the pass length
+(s+3 words for MM, len_b+2 for PROD and PRODNT). Round 0 of every operation
+starts at slot 0, seven cycles after the operation starts, which leaves time
+for the first reads.
+
+Round r reads B and Ñ again and feeds them into slot 0 from the round start
+plus one. Its T words enter slot 0 from the ring head at the round start: zeros
+in round 0, the ring buffer output after that.
+
+Ring buffer
+~~~~~~~~~~~
+
+The ring input is always the output of slot NUM_PE-1 and the head is always
+slot 0. Word j of a round leaves slot NUM_PE-1 at the round start plus
+2·NUM_PE + j, and the next round reads it at the round start plus the period
+plus j. The buffer takes words only in that window of a round that a later
+round reads, and it holds at most W − 2·NUM_PE words, or
+MAX_WORDS + 3 − 2·NUM_PE (67 in the full build) for every mask the array
+accepts. While it is empty, words pass straight through, so a period of
+2·NUM_PE needs no storage.
+
+Retirement
+~~~~~~~~~~
+
+A retired PE may keep a permanent fault in its registers, so its slot forwards
+the link and operand words through the registers of the bypass instead, two
+stages on each lane. That is one start spacing, so to the ring a retired slot
+looks like an active one that starts no pass. The bypass keeps the parity of
+every word and checks it at its output stage. A failure there raises RING for a
+link word and FEED for an operand word, and never names a PE. The bypass
+registers hold zero while the slot is active.
+
+``retired_mask`` is registered into the array while neither chain has an
+operation in flight, and ``ready`` waits one cycle after a change. lkb_fmgr
+changes the mask only while the array is idle and never leaves fewer than one
+PE active. A mask with no active PE makes every operation raise ``ARR_CTL``
+and run no pass.
+
+A retired PE costs one iteration per round. A 2,048-bit MM with one PE retired
+runs 67 iterations in rounds of 31, 31 and 5 and then the fix pass, against
+32, 32 and 3 with every PE, because the round length stays at 67 cycles.
 
 Fix pass and output
 ~~~~~~~~~~~~~~~~~~~
@@ -362,7 +409,43 @@ at most, as a sum word and a 33-bit carry word whose total is the word's value
 (``LKB_CSW``). lkb_fadd resolves them with a carry chain and writes them.
 
 The array also sends every q_i (``q_valid``/``q_data``) and the two words of q_f
-(``qf_valid``/``qf_data``, low word first) to lkb_resid.
+(``qf_valid``/``qf_data``, low word first) to lkb_resid. Every stream names the
+chain of the operation that owns the word in ``res_chain``, ``q_chain`` and
+``qf_chain``.
+
+Two in flight
+~~~~~~~~~~~~~
+
+The p and q chains of RSA_CRT are independent, so the array runs one
+operation of each at once. ``ready`` is high while at least one schedule is
+free, and while one operation is in flight lkb_seq issues only an operation of
+the other chain. The second operation is accepted at once and waits in its
+schedule until the ring can take it.
+
+A pass holds its PE from its start for W + 3 cycles (the words, then the
+per-pass residue check), and a fix pass for W + 7 cycles. Both operations start
+at slot 0 with the same slot offsets, so if the first starts a pass at cycle t
+on slot k that holds the PE for o cycles, the second must start its round 0 at
+slot 0 no earlier than t + o − 2k. Its later rounds come later still, so round
+0 is the only one to check. The schedule of the first operation keeps the
+number of cycles until the latest of these bounds (``free_in_reg``).
+
+The streams must not meet either. The second operation goes only when the
+first has placed every pass and issues its last read in that cycle, and its own
+first B and Ñ reads come at least two cycles later. The two operations never
+read in the same cycle, so they never compete for a port or a bank, and their
+quotient and result streams never interleave.
+
+The second operation goes when both hold and ``free_in_reg`` is at most 7.
+For s = 32 with every PE active, say the first operation starts round 0 at
+cycle S. Round 1 starts at S + 64 with iterations 32 to 34 on slots 0 to 2 and
+the fix pass on slot 3 at S + 70. Slot 0 is free at S + 64 + 38 = S + 102, and
+slot 3 at S + 70 + 42 = S + 112, which is S + 106 in slot-0 time. The 16 rows
+of N for the fix bus are read from S + 70 to S + 100, so the second operation
+goes at S + 100 and starts round 0 at S + 107, which is the architecture's 107
+cycles. For s = 64 the fix pass starts on slot 3 at S + 140, slot 3 is free at
+S + 208 in slot-0 time, the last N row is read at S + 202 and the second
+operation starts at S + 209.
 
 Checks of the array
 ~~~~~~~~~~~~~~~~~~~
@@ -375,37 +458,46 @@ Parity of pipeline and link   PE_REG                  PE, word, iteration, chain
 registers
 Checked quotient adder        PE_QADD                 PE, iteration, chain
 Per-pass residue              PE_PASS                 PE, iteration, chain
-Ring buffer parity            RING                    source only
-Feed register parity          FEED                    source only
-Fix bus parity                FIXBUS                  source only
-Iteration and word counts,    ARR_CTL                 source only
-duplicated counters
+Ring buffer parity, bypass    RING                    chain
+link parity
+Feed register parity, A       FEED                    chain
+word parity, bypass operand
+parity
+Fix bus parity, at the array  FIXBUS                  chain
+and at the fix PE's input
+Iteration and word counts,    ARR_CTL                 chain
+duplicated counters, lengths,
+issue to a busy chain
 ============================  ======================  ==============================
 
-Only the first four may lead to retirement. The alarm's detail field holds
-the operation's slot of D for every array alarm. PE_CSA and PE_REG name word
-j when the faulty tree worked, or the faulty register was loaded, in cycle
-x + 1 + j of the pass (x is the resolve cycle), which is the cycle in which
-the product stage takes operand word j and the accumulate stage forms output
-word j. In the fix pass j counts from the first word of T + q_f·N. PE_QADD
-and PE_PASS name word 0.
+Only the first four may lead to retirement. The chain of a PE alarm is the
+chain of the pass the PE runs, taken when the pass starts. The alarm's detail
+field holds the slot of D of that chain's operation. PE_CSA and PE_REG name
+word j when the faulty tree worked, or the faulty register was loaded, in cycle
+x + 1 + j of the pass (x is the resolve cycle), which is the cycle in which the
+product stage takes operand word j and the accumulate stage forms output word
+j. In the fix pass j counts from the first word of T + q_f·N. PE_QADD and
+PE_PASS name word 0.
 
-Retirement
-~~~~~~~~~~
+Besides ``len_a`` and ``len_n``, the array checks 1 <= ``len_b`` <=
+MAX_WORDS + 1 for every array operation, MM included (B below 2N counts as s+1
+words). An operation with a length out of range raises ``ARR_CTL`` and runs no
+pass. So does an operation issued for a chain whose schedule is busy, and it is
+dropped.
 
-``retired_mask`` removes PEs from the ring by a bypass around their
-arithmetic and registers, and their iterations go to the remaining PEs in ring
-order. lkb_fmgr changes the mask only while the array is idle and retires at
-most four PEs (at most NUM_PE - 1 in the small builds), so the ring buffer is
-sized for NUM_PE - 4 active PEs in the full build.
+The iteration and result word counts of each schedule are kept twice, the
+second copy in complement (``iter_inv_reg``, ``res_count_inv_reg``) so that
+synthesis cannot merge the two, and compared every cycle.
 
-Two in flight
-~~~~~~~~~~~~~
+Flush
+~~~~~
 
-The p and q chains of RSA_CRT are independent. A multiplication of the other
-chain may start once every PE it will use is free when its pass arrives. At
-most two multiplications are in flight, each with its own chain tag, residues
-and commit. The phases of chain 1's streams are the opposite of chain 0's.
+``dp_flush`` is one signal for every datapath unit and drops both operations,
+because lkb_fadd and lkb_resid hold state of both chains and one flush keeps
+their recovery simple. lkb_fmgr then retries both. The retry of a pair costs
+about one pair time (the flush, then both operations from the start), which is
+more than the specification's one multiplication plus 100 cycles per retry when
+both chains are in flight.
 
 Vector unit (lkb_fadd)
 ----------------------

@@ -120,7 +120,7 @@ module lkb_mmsched #(
   localparam [1:0] MODE_PROD = 2'd1;
   localparam [1:0] MODE_FIX = 2'd2;
 
-  // State codes one bit apart from idle, so a stuck bit shows as a wrong state rather than a start
+  // Operation states
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_WAIT = 2'd1;
   localparam [1:0] ST_RUN = 2'd2;
@@ -685,9 +685,11 @@ module lkb_mmsched #(
   assign res_b = res_b_reg;
   assign res_nt = res_nt_reg;
 
-  // Every pass placed and every read issued: the other chain may start its reads
+  // Every pass placed and every read issued by the end of this cycle. The other chain's first B
+  // and N tilde reads come at least two cycles after it goes, so its reads never meet these.
+  wire n_last_now = fix_want && (fix_row_reg + 8'd1 >= n_rows);
   wire reads_done = len_err_reg || ((a_rows_sent_reg >= a_rows) && (feed_base_reg >= iters_reg) &&
-      !feed_rd_on_reg && (prod_reg || (np_sent_reg && (fix_row_reg >= n_rows))));
+      !feed_rd_on_reg && (prod_reg || (np_sent_reg && ((fix_row_reg >= n_rows) || n_last_now))));
 
   assign waiting = (state_reg == ST_WAIT);
   assign running = run;

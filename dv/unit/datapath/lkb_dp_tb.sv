@@ -608,6 +608,10 @@ module lkb_dp_tb;
         mask[NUM_PE>4?5 : 1] = 1'b1;
         return mask;
       end
+      if (NUM_PE > 8 && active == NUM_PE - 4) begin
+        for (int k = 0; k < 4; k++) mask[5+6*k] = 1'b1;
+        return mask;
+      end
       mask = '1;
       mask[NUM_PE>4?3 : 0] = 1'b0;
       mask[NUM_PE>4?17%NUM_PE : 2] = 1'b0;
@@ -754,8 +758,67 @@ module lkb_dp_tb;
       end
     endtask
 
-    // Both chains in flight
+    // One MM per chain, the second issued while the first is in flight. With flush_at > 0 the
+    // test flushes that many cycles after the second issue and then runs the pair again.
+    task automatic one_pair(int s, big_t np, big_t nq, bit first_chain, int flush_at,
+                            output longint pair);
+      lkb_dp_op op0 = mm_op(first_chain, first_chain ? `LKB_CTX_Q : `LKB_CTX_P, s + 1);
+      lkb_dp_op op1 = mm_op(!first_chain, first_chain ? `LKB_CTX_P : `LKB_CTX_Q, s + 1);
+      big_t n0 = first_chain ? nq : np;
+      big_t n1 = first_chain ? np : nq;
+      big_t a0 = rand_a(s + 1), b0 = rand_b(n0, s);
+      big_t a1 = rand_a(s + 1), b1 = rand_b(n1, s);
+      lkb_mm_result r0 = lkb_dp_ref::mm(a0, s + 1, b0, n0);
+      lkb_mm_result r1 = lkb_dp_ref::mm(a1, s + 1, b1, n1);
+      bit c0 = op0.chain;
+      bit c1 = op1.chain;
+      int commits0, commits1, fails;
+      int waited = 0;
+      load_operands(op0, a0, b0);
+      load_operands(op1, a1, b1);
+      if (flush_at > 0) begin
+        int ends0 = ends[0] + ends[1];
+        issue(op0);
+        issue(op1);
+        wait_cycles(flush_at);
+        $display("pair flush: %0d cycles after the second issue", flush_at);
+        flush_now();
+        wait_cycles(100);
+        score.check(ends[0] + ends[1] == ends0 || flush_at > 100, $sformatf(
+                    "pair flush: op_end after dp_flush at delay %0d", flush_at));
+      end
+      commits0 = commits[c0];
+      commits1 = commits[c1];
+      fails = failed_ends[0] + failed_ends[1];
+      issue(op0);
+      issue(op1);
+      while ((commits[c0] == commits0 || commits[c1] == commits1) &&
+             failed_ends[0] + failed_ends[1] == fails) begin
+        tick();
+        if (++waited > 4 * op_limit(op0)) begin
+          score.check(0, {"watchdog: two in flight never ended ", mm_inputs(op0, a0, b0)});
+          finish_test();
+        end
+      end
+      tick();
+      while (flush_wait >= 0) tick();
+      pair = end_cycle[c1] - issue_cycle[c0];
+      $display(
+          "MM pair s=%0d active=%0d chain %0d first: chain %0d issued %0d cycles later, %s, pair %0d cycles",
+          s, NUM_PE - $countones(retired_mask), c0, c1, issue_cycle[c1] - issue_cycle[c0],
+          issue_cycle[c1] < end_cycle[c0] ? string'("overlapped") : string'("not overlapped"),
+          pair);
+      score.check(commits[c0] != commits0 && commits[c1] != commits1, {
+                  "two in flight did not both commit: ", mm_inputs(op0, a0, b0)});
+      score.check(issue_cycle[c1] < end_cycle[c0], $sformatf("s=%0d pair did not overlap", s));
+      if (commits[c0] != commits0) check_mm(op0, a0, b0, r0);
+      if (commits[c1] != commits1) check_mm(op1, a1, b1, r1);
+    endtask
+
+    // Both chains in flight, with all PEs, with one retired and with two left, in both orders
     task automatic test_inflight();
+      int actives[3] = '{NUM_PE, NUM_PE - 1, 2};
+      longint pair;
       foreach (sizes[i]) begin
         int   s = sizes[i];
         big_t np = rng.modulus(s);
@@ -763,53 +826,40 @@ module lkb_dp_tb;
         load_ctx(`LKB_CTX_P, np, s);
         load_ctx(`LKB_CTX_Q, nq, s);
         for (int k = 0; k < 3; k++) begin
-          lkb_dp_op op0 = mm_op(0, `LKB_CTX_P, s + 1);
-          lkb_dp_op op1 = mm_op(1, `LKB_CTX_Q, s + 1);
-          big_t a0 = rand_a(s + 1), b0 = rand_b(np, s);
-          big_t a1 = rand_a(s + 1), b1 = rand_b(nq, s);
-          lkb_mm_result r0 = lkb_dp_ref::mm(a0, s + 1, b0, np);
-          lkb_mm_result r1 = lkb_dp_ref::mm(a1, s + 1, b1, nq);
-          int commits0, commits1, fails;
-          int waited = 0;
-          longint pair;
-          load_operands(op0, a0, b0);
-          load_operands(op1, a1, b1);
-          commits0 = commits[0];
-          commits1 = commits[1];
-          fails = failed_ends[0] + failed_ends[1];
-          issue(op0);
-          issue(op1);
-          while ((commits[0] == commits0 || commits[1] == commits1) &&
-               failed_ends[0] + failed_ends[1] == fails) begin
-            tick();
-            if (++waited > 4 * op_limit(op0)) begin
-              score.check(0, {"watchdog: two in flight never ended ", mm_inputs(op0, a0, b0)});
-              finish_test();
-            end
-          end
-          tick();
-          while (flush_wait >= 0) tick();
-          pair = end_cycle[1] - issue_cycle[0];
-          $display(
-              "MM pair s=%0d: chain 1 issued %0d cycles after chain 0, %s, pair %0d cycles", s,
-              issue_cycle[1] - issue_cycle[0],
-              issue_cycle[1] < end_cycle[0] ? string'("overlapped") : string'("not overlapped"),
-              pair);
-          score.check(commits[0] != commits0 && commits[1] != commits1, {
-                      "two in flight did not both commit: ", mm_inputs(op0, a0, b0)});
-          if (commits[0] != commits0) check_mm(op0, a0, b0, r0);
-          if (commits[1] != commits1) check_mm(op1, a1, b1, r1);
+          one_pair(s, np, nq, k == 2, 0, pair);
 
-          // Overlap is promised where every PE of the second start is free in time
-          if (NUM_PE == 32 && s == 32) begin
-            score.check(issue_cycle[1] < end_cycle[0], "s=32 pair did not overlap");
+          // The pair budget holds where every PE of the second start is free in time
+          if (NUM_PE == 32 && s == 32)
             score.check(pair <= 235, $sformatf("s=32 pair took %0d cycles, budget ~214", pair));
-          end
-          if (NUM_PE == 32 && s == 64) begin
-            score.check(issue_cycle[1] < end_cycle[0], "s=64 pair did not overlap");
+          if (NUM_PE == 32 && s == 64)
             score.check(pair <= 460, $sformatf("s=64 pair took %0d cycles, budget ~418", pair));
-          end
         end
+      end
+
+      // Retired PEs, and a flush in the middle of a pair
+      foreach (actives[c]) begin
+        if (c == 0 || actives[c] == actives[c-1]) continue;
+        set_retired(pe_mask(actives[c]));
+        foreach (sizes[i]) begin
+          int   s = sizes[i];
+          big_t np, nq;
+          if (s > 64 || (actives[c] == 2 && s > 33)) continue;
+          np = rng.modulus(s);
+          nq = rng.modulus(s);
+          load_ctx(`LKB_CTX_P, np, s);
+          load_ctx(`LKB_CTX_Q, nq, s);
+          one_pair(s, np, nq, i % 2 == 1, 0, pair);
+        end
+      end
+      set_retired('0);
+      begin
+        int s = MAX_WORDS >= 32 ? 32 : MAX_WORDS;
+        int delays[3] = '{3, 60, 150};
+        big_t np = rng.modulus(s);
+        big_t nq = rng.modulus(s);
+        load_ctx(`LKB_CTX_P, np, s);
+        load_ctx(`LKB_CTX_Q, nq, s);
+        foreach (delays[d]) one_pair(s, np, nq, d == 1, delays[d], pair);
       end
     endtask
 
@@ -833,13 +883,20 @@ module lkb_dp_tb;
                     "s=%0d MM took %0d cycles to commit, over %0d", s, cycles + 1, limit[i]));
         checked = 1;
 
-        // One PE retired: no worse than twice the limit
+        // One PE retired: no worse than twice the limit. Four retired is the most lkb_fmgr allows.
         if (s == 64) begin
           set_retired(pe_mask(NUM_PE - 1));
           one_mm(`LKB_CTX_N, s + 1, rand_a(s + 1), rand_b(n, s), cycles);
-          $display("cycles: s=64 one PE retired, issue to op_end %0d", cycles);
+          $display("cycles: s=64 one PE retired, issue to op_end %0d, to commit %0d", cycles,
+                   cycles + 1);
           score.check(cycles + 1 <= 2 * 260, $sformatf(
                       "s=64 MM with one PE retired took %0d cycles", cycles + 1));
+          set_retired(pe_mask(NUM_PE - 4));
+          one_mm(`LKB_CTX_N, s + 1, rand_a(s + 1), rand_b(n, s), cycles);
+          $display("cycles: s=64 four PEs retired, issue to op_end %0d, to commit %0d", cycles,
+                   cycles + 1);
+          score.check(cycles + 1 <= 2 * 260, $sformatf(
+                      "s=64 MM with four PEs retired took %0d cycles", cycles + 1));
           set_retired('0);
         end
       end
