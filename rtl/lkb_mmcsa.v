@@ -45,7 +45,32 @@ module lkb_mmcsa #(
     end
   endfunction
 
+  // Full-adder groups in the layers before a given one
+  function integer groups_before;
+    input integer n;
+    input integer layer;
+    integer k;
+    integer total;
+    begin
+      total = 0;
+      for (k = 0; k < layer; k = k + 1) total = total + count_at(n, k) / 3;
+      groups_before = total;
+    end
+  endfunction
+
   localparam LAYERS = layers_for(NUM_IN);
+  localparam GROUPS_ALL = groups_before(NUM_IN, LAYERS);
+
+  wire [3*GROUPS_ALL*WIDTH-1:0] eqt_triples;
+  wire [GROUPS_ALL-1:0] eqt_par;
+
+  lkb_mmpe_eqt #(
+      .GROUPS(GROUPS_ALL),
+      .WIDTH (WIDTH)
+  ) u_eqt (
+      .triples(eqt_triples),
+      .parity (eqt_par)
+  );
 
   wire [NUM_IN*WIDTH-1:0] level    [0:LAYERS];
   wire [      NUM_IN-1:0] level_par[0:LAYERS];
@@ -62,6 +87,7 @@ module lkb_mmcsa #(
       localparam N_IN = count_at(NUM_IN, l);
       localparam GROUPS = N_IN / 3;
       localparam REST = N_IN % 3;
+      localparam BASE = groups_before(NUM_IN, l);
 
       for (g = 0; g < GROUPS; g = g + 1) begin : g_fa
         wire [WIDTH-1:0] x = level[l][(3*g)*WIDTH+:WIDTH];
@@ -70,11 +96,11 @@ module lkb_mmcsa #(
         wire [WIDTH-1:0] s = x ^ y ^ z;
         wire [WIDTH-1:0] majority = (x & y) | (x & z) | (y & z);
 
-        // Equivalence tester on its own gates, so a fault in the adder cells cannot hide in it
-        wire [WIDTH-1:0] eqt = (x | y | z) & ~(x & y & z);
+        // Tester inputs; the testers sit apart from the adder cells so a fault there cannot hide
+        assign eqt_triples[(3*(BASE+g))*WIDTH+:3*WIDTH] = {z, y, x};
 
         wire s_par_pred = level_par[l][3*g] ^ level_par[l][3*g+1] ^ level_par[l][3*g+2];
-        wire c_par_pred = s_par_pred ^ (^eqt);
+        wire c_par_pred = s_par_pred ^ eqt_par[BASE+g];
 
         // The top carry bit is zero whenever the tree total fits in WIDTH bits
         assign level[l+1][(2*g)*WIDTH+:WIDTH] = s;

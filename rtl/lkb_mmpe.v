@@ -4,8 +4,8 @@
 // from the upstream link, forms a_i*b_j + q_i*nt_j for one operand word per cycle in a carry-save
 // tree, and adds the result to the shifted T word on its link to the next PE. A fix pass reuses the
 // same multipliers first for q_f = T*N' mod 2^64 and then for (T + q_f*N) / 2^64 with N taken from
-// the fix bus. Every layer has predicted parity, every register carries parity, and each pass is
-// checked modulo 2^16-1 against the residues of B and N tilde.
+// the fix bus. Every layer has predicted parity, every register carries parity, and every pass,
+// the fix pass included, is checked modulo 2^16-1 in lkb_mmpe_res.
 
 `include "lkb_defs.vh"
 
@@ -83,7 +83,6 @@ module lkb_mmpe (
 );
 
   localparam WW = `LKB_WORD_W;
-  localparam RW = `LKB_RES_W;
   localparam PROD_W = 65;
   localparam ACC_W = 38;
   localparam HI_W = 35;
@@ -93,147 +92,131 @@ module lkb_mmpe (
   localparam [1:0] MODE_PROD = 2'd1;
   localparam [1:0] MODE_FIX = 2'd2;
 
-  // Residue helpers, modulo 2^16-1
-  function [RW-1:0] res_add;
-    input [RW-1:0] x;
-    input [RW-1:0] y;
-    reg [RW:0] s;
-    begin
-      s       = {1'b0, x} + {1'b0, y};
-      res_add = s[RW-1:0] + {{(RW - 1) {1'b0}}, s[RW]};
-    end
-  endfunction
-
-  function [RW-1:0] res_fold;
-    input [2*RW-1:0] x;
-    begin
-      res_fold = res_add(x[RW-1:0], x[2*RW-1:RW]);
-    end
-  endfunction
-
-  function [RW-1:0] res_cs;
-    input [WW-1:0] s;
-    input [WW:0] c;
-    begin
-      res_cs = res_add(
-          res_add(
-              s[RW-1:0], s[WW-1:RW]
-          ),
-          res_add(
-              c[RW-1:0], res_add(c[WW-1:RW], {{(RW - 1) {1'b0}}, c[WW]}))
-      );
-    end
-  endfunction
-
-  function [RW-1:0] res_norm;
-    input [RW-1:0] x;
-    begin
-      res_norm = (&x) ? {RW{1'b0}} : x;
-    end
-  endfunction
+  wire normal_start = start && !retired && (start_mode != MODE_FIX);
+  wire fix_start = start && !retired && (start_mode == MODE_FIX);
 
   // Pass control
-  reg                   acc_on_reg;
-  reg                   acc_on_next;
-  reg [ `LKB_LEN_W-1:0] acc_j_reg;
-  reg [ `LKB_LEN_W-1:0] acc_j_next;
-  reg [ `LKB_LEN_W-1:0] words_reg;
-  reg [ `LKB_LEN_W-1:0] words_next;
-  reg [ `LKB_LEN_W-1:0] emit_words_reg;
-  reg [ `LKB_LEN_W-1:0] emit_words_next;
-  reg [            1:0] mode_reg;
-  reg [            1:0] mode_next;
-  reg [`LKB_ITER_W-1:0] iter_reg;
-  reg [`LKB_ITER_W-1:0] iter_next;
-  reg                   fix_on_reg;
-  reg                   fix_on_next;
-  reg [ `LKB_LEN_W-1:0] fix_f_reg;
-  reg [ `LKB_LEN_W-1:0] fix_f_next;
-  reg [            1:0] ov_reg;
-  reg [            1:0] ov_next;
+  wire acc_on;
+  wire [`LKB_LEN_W-1:0] acc_j;
+  wire [`LKB_LEN_W-1:0] words;
+  wire [1:0] mode;
+  wire [`LKB_ITER_W-1:0] iter;
+  wire fix_on;
+  wire [`LKB_LEN_W-1:0] fix_f;
+  wire link_use;
+  wire normal_last;
+  wire in_last;
+  wire normal_emit;
+  wire delta_stage1;
+  wire delta_stage2;
+  wire delta_stage3;
+  wire q_gate;
+  wire fix_resolve_t1;
+  wire fix_resolve_qf0;
+  wire fix_resolve_qf1;
+  wire fix_clear_hi;
+  wire fix_acc_t;
+  wire fix_low;
+  wire fix_emit;
+  wire fix_last;
+  wire fix_t_take;
+  wire fix_n_take;
+  wire acc_en;
 
-  // Word-position flags, registered from the next state to keep the compares off the datapath
-  reg                   link_use_reg;
-  reg                   normal_last_reg;
-  reg                   in_last_reg;
+  lkb_mmpe_ctl u_ctl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .normal_start   (normal_start),
+      .fix_start      (fix_start),
+      .start_mode     (start_mode),
+      .start_iter     (start_iter),
+      .pass_words     (pass_words),
+      .emit_words     (emit_words),
+      .acc_on         (acc_on),
+      .acc_j          (acc_j),
+      .words          (words),
+      .mode           (mode),
+      .iter           (iter),
+      .fix_on         (fix_on),
+      .fix_f          (fix_f),
+      .link_use       (link_use),
+      .normal_last    (normal_last),
+      .in_last        (in_last),
+      .normal_emit    (normal_emit),
+      .delta_stage1   (delta_stage1),
+      .delta_stage2   (delta_stage2),
+      .delta_stage3   (delta_stage3),
+      .q_gate         (q_gate),
+      .fix_resolve_t1 (fix_resolve_t1),
+      .fix_resolve_qf0(fix_resolve_qf0),
+      .fix_resolve_qf1(fix_resolve_qf1),
+      .fix_clear_hi   (fix_clear_hi),
+      .fix_acc_t      (fix_acc_t),
+      .fix_low        (fix_low),
+      .fix_emit       (fix_emit),
+      .fix_last       (fix_last),
+      .fix_t_take     (fix_t_take),
+      .fix_n_take     (fix_n_take),
+      .acc_en         (acc_en)
+  );
+
+  wire ctl_dup_err;
+  lkb_mmpe_ctl_dup u_ctl_dup (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .normal_start(normal_start),
+      .fix_start   (fix_start),
+      .words       (words),
+      .acc_on      (acc_on),
+      .acc_j       (acc_j),
+      .fix_on      (fix_on),
+      .fix_f       (fix_f),
+      .error       (ctl_dup_err)
+  );
 
   // Datapath registers
-  reg [         WW-1:0] a_reg;
-  reg                   a_par_reg;
-  reg [         WW-1:0] q_reg;
-  reg                   q_par_reg;
-  reg [     PROD_W-1:0] prod_sum_reg;
-  reg [     PROD_W-1:0] prod_carry_reg;
-  reg [            3:0] prod_par_reg;
-  reg [       HI_W-1:0] hi_sum_reg;
-  reg [       HI_W-1:0] hi_carry_reg;
-  reg [            1:0] hi_par_reg;
-  reg                   link_valid_reg;
-  reg                   link_first_reg;
-  reg                   link_chk_reg;
-  reg [         WW-1:0] link_sum_reg;
-  reg [           WW:0] link_carry_reg;
-  reg                   link_sum_par_reg;
-  reg                   link_carry_par_reg;
-  reg                   op1_valid_reg;
-  reg [         WW-1:0] op1_b_reg;
-  reg                   op1_b_par_reg;
-  reg [         WW-1:0] op1_nt_reg;
-  reg                   op1_nt_par_reg;
-  reg                   op2_valid_reg;
-  reg [         WW-1:0] op2_b_reg;
-  reg                   op2_b_par_reg;
-  reg [         WW-1:0] op2_nt_reg;
-  reg                   op2_nt_par_reg;
-  reg [         WW-1:0] fix_prev_reg;
-  reg                   fix_prev_par_reg;
-  reg                   emit_valid_reg;
-  reg [ `LKB_CSW_W-1:0] emit_word_reg;
-  reg [            1:0] emit_par_reg;
-  reg                   q_valid_reg;
-  reg                   qf_valid_reg;
-  reg [         WW-1:0] qf_data_reg;
+  reg [        WW-1:0] a_reg;
+  reg                  a_par_reg;
+  reg [        WW-1:0] q_reg;
+  reg                  q_par_reg;
+  reg [           1:0] ov_reg;
+  reg [    PROD_W-1:0] prod_sum_reg;
+  reg [    PROD_W-1:0] prod_carry_reg;
+  reg [           3:0] prod_par_reg;
+  reg [      HI_W-1:0] hi_sum_reg;
+  reg [      HI_W-1:0] hi_carry_reg;
+  reg [           1:0] hi_par_reg;
+  reg                  link_valid_reg;
+  reg                  link_first_reg;
+  reg                  link_chk_reg;
+  reg [        WW-1:0] link_sum_reg;
+  reg [          WW:0] link_carry_reg;
+  reg                  link_sum_par_reg;
+  reg                  link_carry_par_reg;
+  reg                  op1_valid_reg;
+  reg [        WW-1:0] op1_b_reg;
+  reg                  op1_b_par_reg;
+  reg [        WW-1:0] op1_nt_reg;
+  reg                  op1_nt_par_reg;
+  reg                  op2_valid_reg;
+  reg [        WW-1:0] op2_b_reg;
+  reg                  op2_b_par_reg;
+  reg [        WW-1:0] op2_nt_reg;
+  reg                  op2_nt_par_reg;
+  reg [        WW-1:0] fix_prev_reg;
+  reg                  fix_prev_par_reg;
+  reg                  emit_valid_reg;
+  reg [`LKB_CSW_W-1:0] emit_word_reg;
+  reg [           1:0] emit_par_reg;
+  reg                  q_valid_reg;
+  reg                  qf_valid_reg;
+  reg [        WW-1:0] qf_data_reg;
 
   // Fix-pass delay line of link words (sum, carry, two parity bits)
   localparam DL_W = WW + WW + 1 + 2;
   reg [DL_W-1:0] delay_reg[0:FIX_DELAY-1];
-
-  // Residue state
-  reg [RW-1:0] in_acc_reg;
-  reg [RW-1:0] in_snap_reg;
-  reg [RW-1:0] out_acc_reg;
-  reg [RW-1:0] q_res_reg;
-  reg [`LKB_ITER_W-1:0] chk_iter_reg;
-  reg [RW-1:0] a_res_reg;
-  reg [2*RW-1:0] mul_q_reg;
-  reg [2*RW-1:0] mul_a_reg;
-  reg [RW-1:0] neg_q_reg;
-  reg [RW-1:0] delta_reg;
-  reg chk_pending_reg;
-  reg [`LKB_LEN_W-1:0] out_count_reg;
-
-  // Alarm record
-  reg err_csa_reg;
-  reg err_reg_reg;
-  reg err_qadd_reg;
-  reg err_pass_reg;
-  reg err_ctl_reg;
-  reg err_fix_reg;
-  reg [`LKB_WIDX_W-1:0] err_word_reg;
-  reg [`LKB_ITER_W-1:0] err_iter_reg;
-
-  // Fix-pass sub-steps
-  wire fix_resolve_t1 = fix_on_reg && (fix_f_reg == 8'd1);
-  wire fix_acc_qf = fix_on_reg && ((fix_f_reg == 8'd2) || (fix_f_reg == 8'd3));
-  wire fix_resolve_qf0 = fix_on_reg && (fix_f_reg == 8'd3);
-  wire fix_resolve_qf1 = fix_on_reg && (fix_f_reg == 8'd4);
-  wire fix_clear_hi = fix_on_reg && (fix_f_reg == 8'd6);
-  wire fix_acc_t = fix_on_reg && (fix_f_reg >= 8'd7);
-  wire [`LKB_LEN_W-1:0] fix_k = fix_f_reg - 8'd7;
-  wire fix_last = fix_acc_t && (fix_k == words_reg - 8'd1);
-
-  wire normal_start = start && !retired && (start_mode != MODE_FIX);
-  wire fix_start = start && !retired && (start_mode == MODE_FIX);
 
   // Quotient resolve
   wire resolve_own = fix_resolve_qf0 || fix_resolve_qf1;
@@ -265,12 +248,11 @@ module lkb_mmpe (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Product stage operands
-  wire fix_mode = fix_on_reg;
-  wire [WW-1:0] mul_b = fix_mode ? fix_word : s_op_b;
-  wire mul_b_par = fix_mode ? fix_par : s_op_b_par;
-  wire [WW-1:0] mul_nt = fix_mode ? fix_prev_reg : s_op_nt;
-  wire mul_nt_par = fix_mode ? fix_prev_par_reg : s_op_nt_par;
-  wire [WW-1:0] mul_q = (mode_reg == MODE_PROD) && !fix_mode ? {WW{1'b0}} : q_reg;
+  wire [WW-1:0] mul_b = fix_on ? fix_word : s_op_b;
+  wire mul_b_par = fix_on ? fix_par : s_op_b_par;
+  wire [WW-1:0] mul_nt = fix_on ? fix_prev_reg : s_op_nt;
+  wire mul_nt_par = fix_on ? fix_prev_par_reg : s_op_nt_par;
+  wire [WW-1:0] mul_q = q_reg & {WW{q_gate}};
 
   // Partial-product rows; a row's parity is its select bit times the operand parity
   wire [64*PROD_W-1:0] pp_rows;
@@ -306,10 +288,9 @@ module lkb_mmpe (
       .error    (prod_tree_err)
   );
 
-  wire prod_on = link_use_reg || fix_on_reg;
+  wire prod_on = link_use || fix_on;
 
   // Accumulate operands
-  wire link_use = link_use_reg;
   wire [DL_W-1:0] delay_out = delay_reg[FIX_DELAY-1];
   reg [WW-1:0] t_sum;
   reg [WW:0] t_carry;
@@ -332,8 +313,6 @@ module lkb_mmpe (
       t_carry_par = s_link_carry_par;
     end
   end
-
-  wire acc_en = acc_on_reg || fix_acc_qf || fix_acc_t;
 
   wire [6*ACC_W-1:0] acc_ops = {
     {(ACC_W - HI_W) {1'b0}},
@@ -382,7 +361,6 @@ module lkb_mmpe (
 
   // Words 0 and 1 of the fix sum are zero modulo 2^32, so their sum and carry words add up
   // to 0 or 2^32 and a nonzero test gives the carry without an adder
-  wire fix_low = fix_acc_t && (fix_k < 8'd2);
   wire fix_low_nz = fix_low && ((|out_sum) || (|out_carry[WW-1:0]));
   wire fix_low_top = fix_low && out_carry[WW];
 
@@ -426,89 +404,6 @@ module lkb_mmpe (
   wire prod_sum_hi_par = ^prod_sum[PROD_W-1:WW];
   wire prod_carry_hi_par = ^prod_carry[PROD_W-1:WW];
 
-  // Emission of output words
-  wire normal_emit = acc_on_reg && (acc_j_reg < emit_words_reg);
-  wire fix_emit = fix_acc_t && (fix_k >= 8'd2);
-  wire normal_last = normal_last_reg;
-
-  // Control next state
-  always @(*) begin
-    acc_on_next     = acc_on_reg;
-    acc_j_next      = acc_j_reg;
-    words_next      = words_reg;
-    emit_words_next = emit_words_reg;
-    mode_next       = mode_reg;
-    iter_next       = iter_reg;
-    fix_on_next     = fix_on_reg;
-    fix_f_next      = fix_f_reg;
-    ov_next         = ov_reg;
-
-    if (acc_on_reg) begin
-      acc_j_next  = acc_j_reg + 8'd1;
-      acc_on_next = !normal_last;
-    end
-    if (fix_on_reg) begin
-      fix_f_next  = fix_f_reg + 8'd1;
-      fix_on_next = !fix_last;
-    end
-
-    if (normal_start) begin
-      acc_on_next     = 1'b1;
-      acc_j_next      = 8'd0;
-      words_next      = pass_words;
-      emit_words_next = emit_words;
-      mode_next       = start_mode;
-      iter_next       = start_iter;
-    end
-    if (fix_resolve_qf0) begin
-      ov_next = rs_ov;
-    end
-    if (fix_start) begin
-      fix_on_next     = 1'b1;
-      fix_f_next      = 8'd1;
-      words_next      = pass_words;
-      emit_words_next = 8'd0;
-      mode_next       = MODE_FIX;
-      iter_next       = start_iter;
-      ov_next         = rs_ov;
-    end
-
-    if (flush) begin
-      acc_on_next = 1'b0;
-      fix_on_next = 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      acc_on_reg      <= 1'b0;
-      acc_j_reg       <= 8'd0;
-      words_reg       <= 8'd0;
-      emit_words_reg  <= 8'd0;
-      mode_reg        <= MODE_MM;
-      iter_reg        <= {`LKB_ITER_W{1'b0}};
-      fix_on_reg      <= 1'b0;
-      fix_f_reg       <= 8'd0;
-      ov_reg          <= 2'd0;
-      link_use_reg    <= 1'b0;
-      normal_last_reg <= 1'b0;
-      in_last_reg     <= 1'b0;
-    end else begin
-      link_use_reg    <= acc_on_next && (acc_j_next < words_next - 8'd1);
-      normal_last_reg <= acc_on_next && (acc_j_next == words_next - 8'd1);
-      in_last_reg     <= acc_on_next && (acc_j_next == words_next - 8'd2);
-      acc_on_reg      <= acc_on_next;
-      acc_j_reg       <= acc_j_next;
-      words_reg       <= words_next;
-      emit_words_reg  <= emit_words_next;
-      mode_reg        <= mode_next;
-      iter_reg        <= iter_next;
-      fix_on_reg      <= fix_on_next;
-      fix_f_reg       <= fix_f_next;
-      ov_reg          <= ov_next;
-    end
-  end
-
   // Quotient, multiplier and product registers
   //
   // A flush zeroes every data register with its parity. A fault can leave a register whose parity
@@ -519,6 +414,7 @@ module lkb_mmpe (
       a_par_reg          <= 1'b0;
       q_reg              <= {WW{1'b0}};
       q_par_reg          <= 1'b0;
+      ov_reg             <= 2'd0;
       prod_sum_reg       <= {PROD_W{1'b0}};
       prod_carry_reg     <= {PROD_W{1'b0}};
       prod_par_reg       <= 4'b0000;
@@ -558,6 +454,8 @@ module lkb_mmpe (
         q_reg     <= rs_q;
         q_par_reg <= ^rs_q;
       end
+
+      if (fix_start || fix_resolve_qf0) ov_reg <= rs_ov;
 
       if (normal_start || fix_start) begin
         prod_sum_reg   <= {PROD_W{1'b0}};
@@ -624,13 +522,15 @@ module lkb_mmpe (
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       for (d = 0; d < FIX_DELAY; d = d + 1) delay_reg[d] <= {DL_W{1'b0}};
-    end else if (fix_start || fix_on_reg) begin
+    end else if (fix_start || fix_on) begin
       delay_reg[0] <= {s_link_carry_par, s_link_sum_par, s_link_carry, s_link_sum};
       for (d = 1; d < FIX_DELAY; d = d + 1) delay_reg[d] <= delay_reg[d-1];
     end
   end
 
   // Link and stream flags
+  reg fix_out_reg;
+  reg fix_end_reg;
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       link_valid_reg <= 1'b0;
@@ -641,81 +541,75 @@ module lkb_mmpe (
       emit_valid_reg <= 1'b0;
       q_valid_reg    <= 1'b0;
       qf_valid_reg   <= 1'b0;
+      fix_out_reg    <= 1'b0;
+      fix_end_reg    <= 1'b0;
     end else begin
-      link_valid_reg <= acc_on_reg;
-      link_first_reg <= acc_on_reg && (acc_j_reg == 8'd0);
+      link_valid_reg <= acc_on;
+      link_first_reg <= acc_on && (acc_j == 8'd0);
       link_chk_reg   <= acc_en;
       op1_valid_reg  <= s_op_valid;
       op2_valid_reg  <= op1_valid_reg;
       emit_valid_reg <= (normal_start && emit_drop) || normal_emit || fix_emit;
       q_valid_reg    <= normal_start && (start_mode == MODE_MM);
       qf_valid_reg   <= fix_resolve_qf0 || fix_resolve_qf1;
+      fix_out_reg    <= fix_emit;
+      fix_end_reg    <= fix_last && !retired;
     end
   end
 
-  // Per-pass residue check
-  wire [RW-1:0] in_word_res = res_cs(s_link_sum, s_link_carry);
-  wire [RW-1:0] out_word_res = res_cs(link_sum_reg, link_carry_reg);
-  wire [RW-1:0] res_nt_eff = (mode_reg == MODE_PROD) ? {RW{1'b0}} : res_nt;
-  wire [RW-1:0] q_res = res_add(q_reg[RW-1:0], q_reg[WW-1:RW]);
-  wire [RW-1:0] a_res = res_add(a_reg[RW-1:0], a_reg[WW-1:RW]);
-  wire delta_stage1 = acc_on_reg && (acc_j_reg == 8'd0);
-  wire delta_stage2 = acc_on_reg && (acc_j_reg == 8'd1);
-  wire delta_stage3 = acc_on_reg && (acc_j_reg == 8'd2);
-  wire in_last = in_last_reg;
-  wire [RW-1:0] expected_out = res_add(in_snap_reg, delta_reg);
-  wire pass_mismatch = chk_pending_reg && (res_norm(expected_out) != res_norm(out_acc_reg));
+  // Per-pass residue checks
+  reg  count_chk_reg;
+  reg  chk_pending_reg;
+  wire pass_mismatch;
+  wire fix_mismatch;
 
-  // Input words are summed one cycle late from a register, as the output words are
-  reg [RW-1:0] in_res_reg;
-  reg in_first_reg;
-  reg in_use_reg;
-  reg in_last_late_reg;
+  lkb_mmpe_res u_res (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .normal_start (normal_start),
+      .fix_start    (fix_start),
+      .in_sum       (s_link_sum),
+      .in_carry     (s_link_carry),
+      .out_sum      (link_sum_reg),
+      .out_carry    (link_carry_reg),
+      .a_word       (a_reg),
+      .q_word       (q_reg),
+      .fix_word     (fix_word),
+      .res_b        (res_b),
+      .res_nt       (res_nt),
+      .prod_mode    (mode == MODE_PROD),
+      .link_use     (link_use),
+      .in_last      (in_last),
+      .out_valid    (link_valid_reg),
+      .out_first    (link_first_reg),
+      .delta_stage1 (delta_stage1),
+      .delta_stage2 (delta_stage2),
+      .delta_stage3 (delta_stage3),
+      .pass_check   (chk_pending_reg),
+      .fix_t_take   (fix_t_take),
+      .fix_clear_hi (fix_clear_hi),
+      .fix_n_take   (fix_n_take),
+      .fix_last     (fix_last),
+      .fix_out_valid(fix_out_reg),
+      .fix_check    (fix_end_reg),
+      .pass_error   (pass_mismatch),
+      .fix_error    (fix_mismatch)
+  );
+
+  // The next pass may start before this one is checked, so its iteration is kept
+  reg [`LKB_ITER_W-1:0] chk_iter_reg;
+  reg [`LKB_ITER_W-1:0] fix_iter_reg;
   always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      in_first_reg     <= 1'b0;
-      in_use_reg       <= 1'b0;
-      in_last_late_reg <= 1'b0;
-    end else begin
-      in_first_reg     <= normal_start;
-      in_use_reg       <= link_use;
-      in_last_late_reg <= in_last;
-    end
-    in_res_reg <= in_word_res;
-  end
-
-  always @(posedge clk) begin
-    if (in_first_reg) in_acc_reg <= in_res_reg;
-    else if (in_use_reg) in_acc_reg <= res_add(in_acc_reg, in_res_reg);
-
-    if (in_last_late_reg) in_snap_reg <= res_add(in_acc_reg, in_res_reg);
-
-    // The next pass may start before this one is checked, so its iteration is kept
-    if (normal_last) chk_iter_reg <= iter_reg;
-
-    // Output words are summed from the link register to keep the tree out of this path
-    if (link_valid_reg) begin
-      out_acc_reg <= link_first_reg ? out_word_res : res_add(out_acc_reg, out_word_res);
-    end
-
-    if (delta_stage1) begin
-      q_res_reg <= q_res;
-      a_res_reg <= a_res;
-    end
-    if (delta_stage2) begin
-      mul_q_reg <= q_res_reg * res_nt_eff;
-      mul_a_reg <= a_res_reg * res_b;
-      neg_q_reg <= ~q_res_reg;
-    end
-    if (delta_stage3)
-      delta_reg <= res_add(res_add(res_fold(mul_q_reg), res_fold(mul_a_reg)), neg_q_reg);
+    if (normal_last) chk_iter_reg <= iter;
+    if (fix_last) fix_iter_reg <= iter;
   end
 
   // Output word count of each pass, checked when the last word is on the link
-  reg count_chk_reg;
+  reg [`LKB_LEN_W-1:0] out_count_reg;
   wire [`LKB_LEN_W-1:0] out_count_next = (link_valid_reg && link_first_reg) ? 8'd1 :
       link_valid_reg ? out_count_reg + 8'd1 : out_count_reg;
-  wire count_err = count_chk_reg && (out_count_next != words_reg);
+  wire count_err = count_chk_reg && (out_count_next != words);
   wire link_start_err = (normal_start || fix_start) && !(s_link_valid && s_link_first);
 
   always @(posedge clk) begin
@@ -740,18 +634,48 @@ module lkb_mmpe (
       ((^prod_carry_reg[PROD_W-1:WW]) ^ prod_par_reg[3]) ||
       ((^hi_sum_reg) ^ hi_par_reg[0]) ||
       ((^hi_carry_reg) ^ hi_par_reg[1]));
-  wire mul_reg_par_err = prod_on && (((^a_reg) ^ a_par_reg) || ((^q_reg) ^ q_par_reg) ||
-      (fix_mode && ((^fix_prev_reg) ^ fix_prev_par_reg)));
-  wire op_par_err = (op1_valid_reg && (((^op1_b_reg) ^ op1_b_par_reg) || ((^op1_nt_reg) ^ op1_nt_par_reg))) ||
-      (op2_valid_reg && (((^op2_b_reg) ^ op2_b_par_reg) || ((^op2_nt_reg) ^ op2_nt_par_reg)));
+  wire mul_reg_par_err = prod_on && (((^a_reg) ^ a_par_reg) || ((^q_reg) ^ q_par_reg));
+  wire op1_par_err = op1_valid_reg &&
+      (((^op1_b_reg) ^ op1_b_par_reg) || ((^op1_nt_reg) ^ op1_nt_par_reg));
+  wire op2_par_err = op2_valid_reg &&
+      (((^op2_b_reg) ^ op2_b_par_reg) || ((^op2_nt_reg) ^ op2_nt_par_reg));
   wire emit_par_err = emit_valid_reg &&
       (((^emit_word_reg[WW-1:0]) ^ emit_par_reg[0]) || ((^emit_word_reg[`LKB_CSW_W-1:WW]) ^ emit_par_reg[1]));
   wire delay_par_err = fix_acc_t &&
       (((^delay_out[WW-1:0]) ^ delay_out[2*WW+1]) || ((^delay_out[2*WW:WW]) ^ delay_out[2*WW+2]));
 
-  wire csa_err_now = (prod_on && prod_tree_err) || (acc_en && (acc_tree_err || hi_tree_err));
-  wire reg_err_now = link_par_err || acc_reg_par_err || mul_reg_par_err || op_par_err ||
-      emit_par_err || delay_par_err;
+  wire reg_err_now = link_par_err || acc_reg_par_err || mul_reg_par_err || op1_par_err ||
+      op2_par_err || emit_par_err || delay_par_err;
+
+  // Fix-bus word, checked at the PE's own input register
+  //
+  // A bad word is the bus's fault, not this PE's, so it is reported on err_fix and every PE-named
+  // alarm of the rest of the fix pass is dropped. The word in fix_prev_reg is the one the product
+  // stage used a cycle earlier, which is also when the tree flags below were taken.
+  wire fix_bad = (fix_on || fix_end_reg) && ((^fix_prev_reg) ^ fix_prev_par_reg);
+  reg fix_fault_reg;
+  always @(posedge clk) begin
+    if (!rst_n || flush || normal_start || fix_start) fix_fault_reg <= 1'b0;
+    else if (fix_bad) fix_fault_reg <= 1'b1;
+  end
+  wire fix_quiet = fix_bad || fix_fault_reg;
+
+  // Tree alarms, registered before they are combined
+  reg  prod_err_reg;
+  reg  acc_err_reg;
+  reg  hi_err_reg;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      prod_err_reg <= 1'b0;
+      acc_err_reg  <= 1'b0;
+      hi_err_reg   <= 1'b0;
+    end else begin
+      prod_err_reg <= prod_on && prod_tree_err;
+      acc_err_reg  <= acc_en && acc_tree_err;
+      hi_err_reg   <= acc_en && hi_tree_err;
+    end
+  end
+  wire csa_err = prod_err_reg || acc_err_reg || hi_err_reg;
 
   // Alarm word: a tree names the pass cycle it works in and a register names the cycle it was
   // loaded in. Cycle j is the one in which the product stage takes operand word j and the
@@ -761,14 +685,13 @@ module lkb_mmpe (
   localparam [XW-1:0] ONE_BACK = 1;
   localparam [XW-1:0] TWO_BACK = 2;
   reg [`LKB_WIDX_W:0] pass_cyc_reg;
-  wire [XW-1:0] cyc_base = {1'b0, pass_cyc_reg} - (fix_on_reg ? FIX_WORD_SKEW : {XW{1'b0}});
+  reg [XW-1:0] tree_cyc_reg;
+  reg [`LKB_ITER_W-1:0] tree_iter_reg;
+  wire [XW-1:0] cyc_base = {1'b0, pass_cyc_reg} - (fix_on ? FIX_WORD_SKEW : {XW{1'b0}});
   wire [XW-1:0] cyc_back1 = cyc_base - ONE_BACK;
   wire [XW-1:0] cyc_back2 = cyc_base - TWO_BACK;
-  wire op2_par_err = op2_valid_reg &&
-      (((^op2_b_reg) ^ op2_b_par_reg) || ((^op2_nt_reg) ^ op2_nt_par_reg));
-  wire reg_back1_err = link_par_err || acc_reg_par_err || emit_par_err ||
-      (op_par_err && !op2_par_err);
-  wire [XW-1:0] word_pick = csa_err_now ? cyc_base :
+  wire reg_back1_err = link_par_err || acc_reg_par_err || emit_par_err || op1_par_err;
+  wire [XW-1:0] word_pick = csa_err ? tree_cyc_reg :
       op2_par_err ? cyc_back2 : reg_back1_err ? cyc_back1 : cyc_base;
   wire [`LKB_WIDX_W-1:0] word_now = word_pick[XW-1] ? {`LKB_WIDX_W{1'b0}} :
       word_pick[XW-2] ? {`LKB_WIDX_W{1'b1}} : word_pick[`LKB_WIDX_W-1:0];
@@ -776,7 +699,20 @@ module lkb_mmpe (
   always @(posedge clk) begin
     if (!rst_n || flush || normal_start || fix_start) pass_cyc_reg <= {(`LKB_WIDX_W + 1) {1'b0}};
     else if (!pass_cyc_reg[`LKB_WIDX_W]) pass_cyc_reg <= pass_cyc_reg + 1'b1;
+    tree_cyc_reg  <= cyc_base;
+    tree_iter_reg <= iter;
   end
+
+  // Alarm record
+  reg err_csa_reg;
+  reg err_reg_reg;
+  reg err_qadd_reg;
+  reg err_pass_reg;
+  reg err_ctl_reg;
+  reg err_fix_reg;
+  reg [`LKB_WIDX_W-1:0] err_word_reg;
+  reg [`LKB_ITER_W-1:0] err_iter_reg;
+  wire any_start = normal_start || fix_start;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -789,15 +725,27 @@ module lkb_mmpe (
       err_word_reg <= {`LKB_WIDX_W{1'b0}};
       err_iter_reg <= {`LKB_ITER_W{1'b0}};
     end else begin
-      err_csa_reg <= csa_err_now && !retired;
-      err_reg_reg <= reg_err_now && !retired;
+      err_csa_reg  <= csa_err && !fix_quiet && !retired;
+      err_reg_reg  <= reg_err_now && !fix_quiet && !retired;
       err_qadd_reg <= qadd_err && !retired;
-      err_pass_reg <= pass_mismatch && !retired;
-      err_ctl_reg <= (count_err || link_start_err) && !retired;
-      err_fix_reg <= fix_on_reg && ((^fix_prev_reg) ^ fix_prev_par_reg) && !retired;
-      err_word_reg <= (normal_start || fix_start || pass_mismatch) ? 8'd0 : word_now;
-      err_iter_reg <= (normal_start || fix_start) ? start_iter :
-          (pass_mismatch ? chk_iter_reg : iter_reg);
+      err_pass_reg <= (pass_mismatch || (fix_mismatch && !fix_quiet)) && !retired;
+      err_ctl_reg  <= (count_err || link_start_err || ctl_dup_err) && !retired;
+      err_fix_reg  <= fix_bad && !retired;
+
+      // The word and iteration follow the source that the array reports first
+      if (csa_err) begin
+        err_word_reg <= word_now;
+        err_iter_reg <= tree_iter_reg;
+      end else if (reg_err_now || qadd_err) begin
+        err_word_reg <= any_start ? {`LKB_WIDX_W{1'b0}} : word_now;
+        err_iter_reg <= any_start ? start_iter : iter;
+      end else if (pass_mismatch) begin
+        err_word_reg <= {`LKB_WIDX_W{1'b0}};
+        err_iter_reg <= chk_iter_reg;
+      end else begin
+        err_word_reg <= {`LKB_WIDX_W{1'b0}};
+        err_iter_reg <= fix_iter_reg;
+      end
     end
   end
 
@@ -830,6 +778,6 @@ module lkb_mmpe (
   assign err_fix = err_fix_reg;
   assign err_word = err_word_reg;
   assign err_iter = err_iter_reg;
-  assign busy = acc_on_reg || fix_on_reg || count_chk_reg || chk_pending_reg;
+  assign busy = acc_on || fix_on || count_chk_reg || chk_pending_reg || fix_end_reg;
 
 endmodule

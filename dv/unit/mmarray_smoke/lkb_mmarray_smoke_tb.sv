@@ -98,6 +98,9 @@ class mm_case;
   int desc_len_b = -1;
   int desc_len_n = -1;
 
+  // Set to issue the same operands again
+  bit keep_operands = 1'b0;
+
   function new(string name, int opc, int len_a, int len_b, int len_n);
     this.name  = name;
     this.opc   = opc;
@@ -283,6 +286,58 @@ module lkb_mmarray_smoke_tb;
     if (rst_n && |resolve_now) resolve_cycles.push_back(cycle);
   end
 
+  // PE alarm outputs, the PE in a fix pass, and a multiplier fault that shows only in fix passes
+  logic [NUM_PE-1:0] pe_err_fix;
+  logic [NUM_PE-1:0] pe_err_ctl;
+  logic [NUM_PE-1:0] pe_fix_on;
+  logic [NUM_PE-1:0] pe_err_fix_seen;
+  logic [NUM_PE-1:0] pe_err_ctl_seen;
+  int fix_pe = -1;
+  int pe_named_alarms = 0;
+  int fixbus_alarms = 0;
+  bit fix_mul_fault = 1'b0;
+  bit fix_bus_fault = 1'b0;
+  bit fix_count_fault = 1'b0;
+  for (genvar k = 0; k < NUM_PE; k++) begin : g_pe_probe
+    assign pe_err_fix[k] = u_mmarray.g_pe[k].u_pe.err_fix;
+    assign pe_err_ctl[k] = u_mmarray.g_pe[k].u_pe.err_ctl;
+    assign pe_fix_on[k]  = u_mmarray.g_pe[k].u_pe.fix_on;
+
+    // Quotient bit 5 of the second multiplier stuck at one; the row and its predicted parity
+    // change together, so only the residue of the pass can see it
+    always @(negedge clk) begin
+      if (fix_mul_fault && pe_fix_on[k]) force u_mmarray.g_pe[k].u_pe.mul_q[5] = 1'b1;
+      else release u_mmarray.g_pe[k].u_pe.mul_q[5];
+    end
+
+    // Bit 1 of the fix step counter copy stuck at one in every PE
+    always @(negedge clk) begin
+      if (fix_count_fault) force u_mmarray.g_pe[k].u_pe.u_ctl_dup.fix_f_inv_reg[1] = 1'b1;
+      else release u_mmarray.g_pe[k].u_pe.u_ctl_dup.fix_f_inv_reg[1];
+    end
+
+    // Fix-bus bit 9 stuck at one after the array's register, where only the PE sees it: the
+    // product stage and the PE's fix input register take the stuck bit
+    always @(negedge clk) begin
+      if (fix_bus_fault && pe_fix_on[k]) force u_mmarray.g_pe[k].u_pe.mul_b[9] = 1'b1;
+      else release u_mmarray.g_pe[k].u_pe.mul_b[9];
+      if (fix_bus_fault) force u_mmarray.g_pe[k].u_pe.fix_prev_reg[9] = 1'b1;
+      else release u_mmarray.g_pe[k].u_pe.fix_prev_reg[9];
+    end
+  end
+  always @(posedge clk) begin
+    pe_err_fix_seen <= pe_err_fix_seen | pe_err_fix;
+    pe_err_ctl_seen <= pe_err_ctl_seen | pe_err_ctl;
+    for (int k = 0; k < NUM_PE; k++) if (pe_fix_on[k]) fix_pe <= k;
+    if (alarm_valid && rst_n) begin
+      if (alarm[`LKB_AL_SRC] inside {`LKB_ASRC_PE_CSA, `LKB_ASRC_PE_REG, `LKB_ASRC_PE_QADD,
+                                     `LKB_ASRC_PE_PASS}) begin
+        pe_named_alarms <= pe_named_alarms + 1;
+      end
+      if (alarm[`LKB_AL_SRC] == `LKB_ASRC_FIXBUS) fixbus_alarms <= fixbus_alarms + 1;
+    end
+  end
+
   int passed = 0;
   int failed = 0;
 
@@ -321,7 +376,7 @@ module lkb_mmarray_smoke_tb;
     int md_base = ctx * 1024;
     int waited = 0;
 
-    t.fill();
+    if (!t.keep_operands) t.fill();
     load(`LKB_BANK_W0, 0, t.a, t.len_a);
     if (t.opc == `LKB_OP_MM) load(`LKB_BANK_W1, 0, t.b, t.len_b);
     else load(`LKB_BANK_W1, 0, t.b, t.len_b);
@@ -428,6 +483,8 @@ module lkb_mmarray_smoke_tb;
       7: force u_mmarray.iter_dup_reg = 8'd77;
       8: force u_mmarray.g_pe[PE_LAST].u_pe.acc_carry[9] = 1'b1;
       9: force u_mmarray.g_pe[PE_LAST].u_pe.u_acc_tree.g_layer[0].g_fa[0].s[9] = 1'b1;
+      10: force u_mmarray.g_pe[PE_ONE].u_pe.u_ctl_dup.acc_j_inv_reg[2] = 1'b0;
+      11: fix_count_fault = 1'b1;
       default: ;
     endcase
   endtask
@@ -444,6 +501,8 @@ module lkb_mmarray_smoke_tb;
       7: release u_mmarray.iter_dup_reg;
       8: release u_mmarray.g_pe[PE_LAST].u_pe.acc_carry[9];
       9: release u_mmarray.g_pe[PE_LAST].u_pe.u_acc_tree.g_layer[0].g_fa[0].s[9];
+      10: release u_mmarray.g_pe[PE_ONE].u_pe.u_ctl_dup.acc_j_inv_reg[2];
+      11: fix_count_fault = 1'b0;
       default: ;
     endcase
   endtask
@@ -486,6 +545,90 @@ module lkb_mmarray_smoke_tb;
       to_idle++;
     end
     check(to_idle < 40, $sformatf("%s: idle %0d cycles after flush", t.name, to_idle));
+  endtask
+
+  // Flush, then wait for the array to go idle
+  task automatic flush_to_idle(string name);
+    int to_idle = 0;
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+    while (!idle && to_idle < 100) begin
+      @(negedge clk);
+      to_idle++;
+    end
+    check(to_idle < 40, $sformatf("%s: idle %0d cycles after flush", name, to_idle));
+  endtask
+
+  // Run an MM to its end (or the watchdog) with every alarm counted
+  task automatic run_counting_alarms(mm_case t);
+    longint issue_cycle;
+    int waited = 0;
+    issue_case(t, issue_cycle);
+    while (!(result_lasts > 0 && ready) && waited < WATCHDOG) begin
+      @(negedge clk);
+      waited++;
+    end
+    check(waited < WATCHDOG, {t.name, ": finished before the watchdog"});
+    // The fix-pass check reports in the cycle after the array's last result word
+    repeat (4) @(negedge clk);
+  endtask
+
+  // A fix-bus bit stuck at the array's register or at the PE inputs, on two tries with the same
+  // operands so that it hits the same words: FIXBUS and err_fix of the fix PE, and never an alarm
+  // that names a PE
+  task automatic run_fix_bus_stuck(bit at_pe);
+    mm_case t;
+    int s = lim(2 * NUM_PE);
+    t = new(
+        at_pe ? "fault: fix-bus bit stuck at the PE inputs" :
+                "fault: fix-bus bit stuck at the array register",
+        `LKB_OP_MM,
+        s + 1,
+        s + 1,
+        s
+    );
+    for (int try_index = 0; try_index < 2; try_index++) begin
+      pe_named_alarms = 0;
+      fixbus_alarms   = 0;
+      pe_err_fix_seen = '0;
+      if (at_pe) fix_bus_fault = 1'b1;
+      else force u_mmarray.fix_word_reg[9] = 1'b1;
+      run_counting_alarms(t);
+      check(fixbus_alarms > 0, $sformatf("%s, try %0d: FIXBUS raised", t.name, try_index));
+      check(pe_err_fix_seen[fix_pe], $sformatf(
+            "%s, try %0d: err_fix of the fix PE %0d", t.name, try_index, fix_pe));
+      check(pe_named_alarms == 0, $sformatf(
+            "%s, try %0d: %0d alarms name a PE", t.name, try_index, pe_named_alarms));
+      fix_bus_fault = 1'b0;
+      release u_mmarray.fix_word_reg[9];
+      flush_to_idle(t.name);
+      t.keep_operands = 1'b1;
+    end
+  endtask
+
+  // A multiplier fault that shows only in fix passes must be named by the PE that ran the fix pass
+  task automatic run_fix_mul_fault();
+    mm_case t;
+    int s = lim(2 * NUM_PE);
+    t = new("fault: quotient bit of the fix multiplier", `LKB_OP_MM, s + 1, s + 1, s);
+    first_alarm_seen = 1'b0;
+    fix_mul_fault = 1'b1;
+    run_counting_alarms(t);
+    fix_mul_fault = 1'b0;
+    check(first_alarm_seen, {t.name, ": alarm raised"});
+    check(
+        int'(first_alarm[`LKB_AL_SRC]) == `LKB_ASRC_PE_PASS &&
+              int'(first_alarm[`LKB_AL_PE]) == fix_pe,
+        $sformatf(
+        "%s: alarm source %0d PE %0d, expected %0d PE %0d",
+        t.name,
+        first_alarm[`LKB_AL_SRC],
+        first_alarm[`LKB_AL_PE],
+        `LKB_ASRC_PE_PASS,
+        fix_pe
+        ));
+    flush_to_idle(t.name);
   endtask
 
   // A length outside the contract must raise ARR_CTL and emit no result word
@@ -617,6 +760,15 @@ module lkb_mmarray_smoke_tb;
     run_fault(7, "duplicated iteration counter", `LKB_ASRC_ARR_CTL, 0);
     run_fault(8, "accumulate tree output bit", `LKB_ASRC_PE_REG, PE_LAST);
     run_fault(9, "accumulate layer 0 sum bit", `LKB_ASRC_PE_CSA, PE_LAST);
+    pe_err_ctl_seen = '0;
+    run_fault(10, "pass counter copy bit", `LKB_ASRC_ARR_CTL, 0);
+    check(pe_err_ctl_seen[PE_ONE], "pass counter copy bit: err_ctl of the PE");
+    pe_err_ctl_seen = '0;
+    run_fault(11, "fix step counter copy bit", `LKB_ASRC_ARR_CTL, 0);
+    check(pe_err_ctl_seen[fix_pe], "fix step counter copy bit: err_ctl of the fix PE");
+    run_fix_bus_stuck(1'b0);
+    run_fix_bus_stuck(1'b1);
+    run_fix_mul_fault();
     fault_phase = 1'b0;
     t = new("MM after the probes", `LKB_OP_MM, lim(8) + 1, lim(8) + 1, lim(8));
     run_case(t);
