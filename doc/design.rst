@@ -423,7 +423,8 @@ the other chain. The second operation is accepted at once and waits in its
 schedule until the ring can take it.
 
 A pass holds its PE from its start for W + 3 cycles (the words, then the
-per-pass residue check), and a fix pass for W + 7 cycles. Both operations start
+per-pass residue check), and a fix pass for W + 8 cycles (its own residue
+check included). Both operations start
 at slot 0 with the same slot offsets, so if the first starts a pass at cycle t
 on slot k that holds the PE for o cycles, the second must start its round 0 at
 slot 0 no earlier than t + o − 2k. Its later rounds come later still, so round
@@ -440,11 +441,11 @@ The second operation goes when both hold and ``free_in_reg`` is at most 7.
 For s = 32 with every PE active, say the first operation starts round 0 at
 cycle S. Round 1 starts at S + 64 with iterations 32 to 34 on slots 0 to 2 and
 the fix pass on slot 3 at S + 70. Slot 0 is free at S + 64 + 38 = S + 102, and
-slot 3 at S + 70 + 42 = S + 112, which is S + 106 in slot-0 time. The 16 rows
+slot 3 at S + 70 + 43 = S + 113, which is S + 107 in slot-0 time. The 16 rows
 of N for the fix bus are read from S + 70 to S + 100, so the second operation
 goes at S + 100 and starts round 0 at S + 107, which is the architecture's 107
 cycles. For s = 64 the fix pass starts on slot 3 at S + 140, slot 3 is free at
-S + 208 in slot-0 time, the last N row is read at S + 202 and the second
+S + 209 in slot-0 time, the last N row is read at S + 202 and the second
 operation starts at S + 209.
 
 Checks of the array

@@ -109,7 +109,7 @@ module lkb_mmsched #(
   // Cycles after its start that a pass keeps its PE: the words, then the residue check of a
   // normal pass or the quotient and delay steps of the fix pass
   localparam [8:0] PASS_TAIL = 9'd3;
-  localparam [8:0] FIX_TAIL = 9'd7;
+  localparam [8:0] FIX_TAIL = 9'd8;
 
   localparam [`LKB_ADDR_W-1:0] MD_OFF_NT = `LKB_MD_OFF_NT;
   localparam [`LKB_ADDR_W-1:0] MD_OFF_NP = `LKB_MD_OFF_NP;
