@@ -119,9 +119,13 @@ module lkb_mmarray #(
   end
 
   // A waiting schedule goes first when it was accepted first, and otherwise once the other
-  // chain's operation has placed every pass and read and slot 0 frees within the start lead
+  // chain's operation has placed every pass and read and slot 0 frees within the start lead. A
+  // product operation sends result words from its third pass on, so it also waits for the other
+  // chain's last result word to keep the result streams apart.
   reg  [ 1:0] young_reg;
   wire [ 1:0] sched_placed;
+  wire [ 1:0] sched_emits_early;
+  wire [ 1:0] sched_results_out;
   wire [17:0] sched_free_in;
   wire [ 1:0] go_ok;
   genvar h;
@@ -130,7 +134,8 @@ module lkb_mmarray #(
       localparam OTHER = 1 - h;
       assign go_ok[h] = (!sched_waiting[OTHER] && !sched_running[OTHER]) ||
           (sched_waiting[OTHER] && young_reg[OTHER]) ||
-          (sched_placed[OTHER] && (sched_free_in[OTHER*9+:9] <= START_LEAD));
+          (sched_placed[OTHER] && (sched_free_in[OTHER*9+:9] <= START_LEAD) &&
+           (!sched_emits_early[h] || sched_results_out[OTHER]));
       always @(posedge clk) begin
         if (!rst_n || flush) young_reg[h] <= 1'b0;
         else if (accept[h]) young_reg[h] <= sched_waiting[OTHER];
@@ -250,6 +255,8 @@ module lkb_mmarray #(
           .running     (sched_running[h]),
           .idle        (sched_idle[h]),
           .placed      (sched_placed[h]),
+          .emits_early (sched_emits_early[h]),
+          .results_out (sched_results_out[h]),
           .free_in     (sched_free_in[h*9+:9]),
           .dst_slot    (sc_dst_slot[h*`LKB_SLOT_W+:`LKB_SLOT_W]),
           .feed_err    (sc_feed_err[h]),

@@ -85,6 +85,8 @@ module lkb_mmsched #(
     output wire                   running,
     output wire                   idle,
     output wire                   placed,
+    output wire                   emits_early,
+    output wire                   results_out,
     output wire [            8:0] free_in,
     output wire [`LKB_SLOT_W-1:0] dst_slot,
     output wire                   feed_err,
@@ -695,6 +697,8 @@ module lkb_mmsched #(
   assign running = run;
   assign idle = (state_reg == ST_IDLE) && lat_clear;
   assign placed = run && (iter_reg >= passes_reg) && reads_done;
+  assign emits_early = prod_reg;
+  assign results_out = res_done_reg;
   assign free_in = free_in_reg;
   assign dst_slot = dst_slot_reg;
 

@@ -852,6 +852,51 @@ module lkb_dp_tb;
         end
       end
       set_retired('0);
+
+      // An MM and a PROD of the other chain, whose result words start during its passes
+      for (int k = 0; k < 2; k++) begin
+        int s = MAX_WORDS >= 16 ? 16 : MAX_WORDS;
+        big_t n = rng.modulus(s);
+        lkb_dp_op mm = mm_op(k, k ? `LKB_CTX_Q : `LKB_CTX_P, s + 1);
+        lkb_dp_op pr = mm_op(!k, `LKB_CTX_N, s);
+        big_t a0 = rand_a(s + 1), b0 = rand_b(n, s);
+        big_t a1 = rng.big(s), b1 = rng.big(s);
+        lkb_mm_result r0;
+        int commits0, commits1, fails;
+        int waited = 0;
+        load_ctx(k ? `LKB_CTX_Q : `LKB_CTX_P, n, s);
+        r0 = lkb_dp_ref::mm(a0, s + 1, b0, n);
+        pr.name  = "PROD";
+        pr.opc   = `LKB_OP_PROD;
+        pr.len_b = s;
+        pr.len_d = 2 * s;
+        load_operands(mm, a0, b0);
+        load_operands(pr, a1, b1);
+        commits0 = commits[k];
+        commits1 = commits[!k];
+        fails = failed_ends[0] + failed_ends[1];
+        issue(mm);
+        issue(pr);
+        while ((commits[k] == commits0 || commits[!k] == commits1) &&
+               failed_ends[0] + failed_ends[1] == fails) begin
+          tick();
+          if (++waited > 4 * op_limit(mm)) begin
+            score.check(0, "watchdog: MM and PROD in flight never ended");
+            finish_test();
+          end
+        end
+        tick();
+        while (flush_wait >= 0) tick();
+        $display("MM chain %0d and PROD chain %0d: PROD issued %0d cycles later, ends %0d apart", k,
+                 !k, issue_cycle[!k] - issue_cycle[k], end_cycle[!k] - end_cycle[k]);
+        score.check(commits[k] != commits0 && commits[!k] != commits1,
+                    "MM and PROD in flight did not both commit");
+        if (commits[k] != commits0) check_mm(mm, a0, b0, r0);
+        if (commits[!k] != commits1)
+          score.check_value("PROD beside an MM", lkb_dp_ref::prod(a1, b1), mem_read(
+                            pr.dst.bank, pr.dst.addr, pr.len_d), pr.len_d, "");
+      end
+
       begin
         int s = MAX_WORDS >= 32 ? 32 : MAX_WORDS;
         int delays[3] = '{3, 60, 150};
