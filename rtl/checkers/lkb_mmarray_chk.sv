@@ -91,7 +91,8 @@ module lkb_mmarray_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ((fire0_slot | fire1_slot) & mask) == {NUM_PE{1'b0}});
 
-  // A retired slot forwards its link and operand words two cycles late and unchanged, its bypass
+  // A retired slot forwards its link and operand words two cycles late and unchanged (parity is
+  // left out, so that a fault probe on a parity bit can show the alarm below), its bypass
   // raises a parity alarm for every valid word whose parity fails, and an active slot's bypass
   // stays silent
   reg [1:0] calm_reg;
@@ -122,8 +123,8 @@ module lkb_mmarray_chk #(
       a_bypass_delay :
       assert property (@(posedge clk) disable iff (!rst_n || flush)
           mask[s] && held_reg == 2'd3 |->
-              {link_valid[s+1], link_sum_par[s+1], out_sum} == in_d2_reg &&
-              {op_valid[s+1], op_b_par[s+1], out_b} == op_d2_reg);
+              {link_valid[s+1], out_sum} == {in_d2_reg[`LKB_WORD_W+1], in_d2_reg[`LKB_WORD_W-1:0]} &&
+              {op_valid[s+1], out_b} == {op_d2_reg[`LKB_WORD_W+1], op_d2_reg[`LKB_WORD_W-1:0]});
       a_bypass_link_par :
       assert property (@(posedge clk) disable iff (!rst_n || flush) calm_reg == 2'd3 && $past(
           mask[s] && link_valid[s+1] && ((^out_sum) != link_sum_par[s+1])

@@ -1173,6 +1173,7 @@ module lkb_dp_tb;
           return;
         end
       end
+      $display("flush: datapath idle %0d cycles after dp_flush", waited + 1);
       score.passed++;
     endtask
 

@@ -491,6 +491,8 @@ module lkb_mmarray_smoke_tb;
       9: force u_mmarray.g_pe[PE_LAST].u_pe.u_acc_tree.g_layer[0].g_fa[0].s[9] = 1'b1;
       10: force u_mmarray.g_pe[PE_ONE].u_pe.u_ctl_dup.acc_j_inv_reg[2] = 1'b0;
       11: fix_count_fault = 1'b1;
+      12: force u_mmarray.g_pe[PE_ONE].u_bypass.link2_reg[2*32+1] = 1'b1;
+      13: force u_mmarray.g_pe[PE_ONE].u_bypass.op2_reg[32] = 1'b1;
       default: ;
     endcase
   endtask
@@ -509,6 +511,8 @@ module lkb_mmarray_smoke_tb;
       9: release u_mmarray.g_pe[PE_LAST].u_pe.u_acc_tree.g_layer[0].g_fa[0].s[9];
       10: release u_mmarray.g_pe[PE_ONE].u_pe.u_ctl_dup.acc_j_inv_reg[2];
       11: fix_count_fault = 1'b0;
+      12: release u_mmarray.g_pe[PE_ONE].u_bypass.link2_reg[2*32+1];
+      13: release u_mmarray.g_pe[PE_ONE].u_bypass.op2_reg[32];
       default: ;
     endcase
   endtask
@@ -774,6 +778,14 @@ module lkb_mmarray_smoke_tb;
     pe_err_ctl_seen = '0;
     run_fault(11, "fix step counter copy bit", `LKB_ASRC_ARR_CTL, 0);
     check(pe_err_ctl_seen[fix_pe], "fix step counter copy bit: err_ctl of the fix PE");
+    // Parity bits of a retired slot's bypass: a ring or feed alarm that names no PE
+    if (NUM_PE > 1) begin
+      retired_mask = '0;
+      retired_mask[PE_ONE] = 1'b1;
+      run_fault(12, "bypass link parity bit", `LKB_ASRC_RING, 0);
+      run_fault(13, "bypass operand parity bit", `LKB_ASRC_FEED, 0);
+      retired_mask = '0;
+    end
     run_fix_bus_stuck(1'b0);
     run_fix_bus_stuck(1'b1);
     run_fix_mul_fault();
