@@ -423,19 +423,21 @@ the other chain. The second operation is accepted at once and waits in its
 schedule until the ring can take it.
 
 A pass holds its PE from its start for W + 3 cycles (the words, then the
-per-pass residue check), and a fix pass for W + 8 cycles (its own residue
-check included). Both operations start
-at slot 0 with the same slot offsets, so if the first starts a pass at cycle t
-on slot k that holds the PE for o cycles, the second must start its round 0 at
-slot 0 no earlier than t + o − 2k. Its later rounds come later still, so round
+per-pass residue check), and a fix pass for W + 8 cycles (its own residue check
+included). Both operations start at slot 0 with the same slot offsets, so if
+the first starts a pass at cycle t on slot k that holds the PE for o cycles,
+the second must start its round 0 at slot 0 no earlier than t + o − 2k. Its later rounds come later still, so round
 0 is the only one to check. The schedule of the first operation keeps the
 number of cycles until the latest of these bounds (``free_in_reg``).
 
 The streams must not meet either. The second operation goes only when the
 first has placed every pass and issues its last read in that cycle, and its own
-first B and Ñ reads come at least two cycles later. The two operations never
-read in the same cycle, so they never compete for a port or a bank, and their
-quotient and result streams never interleave.
+first B and Ñ reads come at least two cycles later. All reads of the second
+operation therefore come after those of the first, so the two never compete
+for a port or a bank, and their quotient streams never interleave. An MM sends
+result words only in its fix pass, after the first operation's last result
+word. A product operation sends them from its third pass on, so it also waits
+for the other chain's last result word.
 
 The second operation goes when both hold and ``free_in_reg`` is at most 7.
 For s = 32 with every PE active, say the first operation starts round 0 at
@@ -446,7 +448,10 @@ of N for the fix bus are read from S + 70 to S + 100, so the second operation
 goes at S + 100 and starts round 0 at S + 107, which is the architecture's 107
 cycles. For s = 64 the fix pass starts on slot 3 at S + 140, slot 3 is free at
 S + 209 in slot-0 time, the last N row is read at S + 202 and the second
-operation starts at S + 209.
+operation starts at S + 209. The datapath test ``inflight``
+(``make test-datapath-full``) measures 232 and 436 cycles from the first issue
+to the second operation's end, which is 107 and 209 cycles more than one
+multiplication alone.
 
 Checks of the array
 ~~~~~~~~~~~~~~~~~~~
@@ -495,10 +500,13 @@ Flush
 
 ``dp_flush`` is one signal for every datapath unit and drops both operations,
 because lkb_fadd and lkb_resid hold state of both chains and one flush keeps
-their recovery simple. lkb_fmgr then retries both. The retry of a pair costs
-about one pair time (the flush, then both operations from the start), which is
-more than the specification's one multiplication plus 100 cycles per retry when
-both chains are in flight.
+their recovery simple. lkb_fmgr then retries both. The datapath is idle five
+cycles after the flush, and the retry of a pair then costs one pair time: 232
+cycles for s = 32 and 436 for s = 64 (``make test-datapath-full``). The
+specification allows one multiplication plus 100 cycles per retry, 226 and 328
+cycles, so a retry with both chains in flight goes over that limit, by about 10
+cycles at s = 32 and 110 at s = 64. A retry with one operation in flight stays
+within it.
 
 Vector unit (lkb_fadd)
 ----------------------
