@@ -857,14 +857,17 @@ module lkb_dp_tb;
       for (int k = 0; k < 2; k++) begin
         int s = MAX_WORDS >= 16 ? 16 : MAX_WORDS;
         big_t n = rng.modulus(s);
-        lkb_dp_op mm = mm_op(k, k ? `LKB_CTX_Q : `LKB_CTX_P, s + 1);
-        lkb_dp_op pr = mm_op(!k, `LKB_CTX_N, s);
+        lkb_dp_op mm, pr;
         big_t a0 = rand_a(s + 1), b0 = rand_b(n, s);
         big_t a1 = rng.big(s), b1 = rng.big(s);
         lkb_mm_result r0;
         int commits0, commits1, fails;
         int waited = 0;
+
+        // The MM takes its lengths from the context, so the context is loaded first
         load_ctx(k ? `LKB_CTX_Q : `LKB_CTX_P, n, s);
+        mm = mm_op(k, k ? `LKB_CTX_Q : `LKB_CTX_P, s + 1);
+        pr = mm_op(!k, `LKB_CTX_N, s);
         r0 = lkb_dp_ref::mm(a0, s + 1, b0, n);
         pr.name  = "PROD";
         pr.opc   = `LKB_OP_PROD;
