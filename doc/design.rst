@@ -351,6 +351,89 @@ of active PEs, the buffer holds the words while PE 0 finishes its previous
 pass, at most s+3-2P words. B and Ñ enter the ring at PE 0 and every round
 re-reads them from their banks.
 
+Inside a PE
+~~~~~~~~~~~
+
+``lkb_mmpe`` holds the three stages and their registers. Its control,
+checks and redundant copies sit in modules of their own:
+
+=====================  ==========================================================
+Module                 Contents
+=====================  ==========================================================
+``lkb_mmpe_ctl``       Pass counters and every flag that steers the datapath,
+                       decoded from the next state and registered
+``lkb_mmpe_ctl_dup``   Complemented copy of the pass counters, compared every cycle
+``lkb_mmpe_res``       Per-pass residue checks of normal and fix passes
+``lkb_mmqadd``         Second quotient adder, built as a complemented subtraction
+``lkb_mmcsa``          Carry-save tree with a parity check on every layer
+``lkb_mmpe_csa_chk``   Sum, majority and equivalence-tester parities of one tree
+=====================  ==========================================================
+
+Synthesis can prove a duplicate equal to the logic it checks and fold the
+compare away, so ``lkb_mmqadd``, ``lkb_mmpe_ctl_dup`` and ``lkb_mmpe_csa_chk``
+must stay separate hierarchies in the netlist.
+
+Each 3:2 layer of a tree is checked on its own. The parity of the layer's
+three inputs must equal the parity of its sum outputs, and the parities of
+the sum, the majority and the equivalence tester ((x | y | z) & ~(x & y & z),
+which equals sum XOR majority bit by bit) must add up to zero. Layer 0 takes
+its input parities from the operands (a partial-product row has the parity of
+its select bit times the operand parity), and every later layer takes them
+from the checker of the layer before. No parity is carried through the whole
+tree, so the deepest check is only a few gates longer than the tree itself. The datapath never sees a
+compare against ``words``. For example, ``link_use`` for cycle j+1 is formed
+in cycle j from the next value of the word counter.
+
+The PE reports on its own outputs, each registered and each quiet while the
+PE is retired:
+
+============  ===============================================================
+Output        Raised when
+============  ===============================================================
+``err_csa``   A layer of the product, accumulate or high tree fails its
+              predicted parity. The flags of the three trees are registered
+              before they are combined, so the alarm comes one cycle later
+              than the other register checks, with the word of the cycle in
+              which the tree worked.
+``err_reg``   A pipeline, link, operand, delay-line or result register fails
+              its parity
+``err_qadd``  The two quotient adders disagree
+``err_pass``  A normal pass or a fix pass fails its residue check
+``err_ctl``   A pass emits the wrong word count, a pass starts without the
+              first link word, or the counter copy disagrees
+``err_fix``   A fix-bus word fails its parity at the PE's fix input register
+============  ===============================================================
+
+The fix pass is checked with
+
+.. code-block:: text
+
+    |T'| = |T_m| + |q_f|·|N|        (mod 2^16-1)
+
+which holds because T_m + q_f·N is exactly T'·2^64. |T_m| is summed from the
+link words as they arrive, |N| from the fix-bus words, and |q_f| from the two
+multiplier registers once they hold q_f. The residues are kept in carry-save
+form (the carry out of bit 15 goes to bit 0), and the check adds the
+complement of the expected value and tests the pair for zero, so no 16-bit
+adder is in the path. The last word of T' is still in the link register when
+the check is made, one cycle after the last accumulate cycle, so
+``err_pass`` of a fix pass is asserted in the cycle of the array's last
+result word and the array needs no extra cycle.
+
+A bad fix-bus word is never the PE's fault. The product stage uses the bus
+word in the cycle it arrives, and ``fix_prev_reg`` holds the same word one
+cycle later, which is when the registered tree flags of that cycle are
+looked at. When ``err_fix`` fires, the PE drops ``err_csa``, ``err_reg`` and
+the fix-pass ``err_pass`` for the rest of the pass, because a bad N word
+makes all of them fire too. The array reports ``err_fix`` as FIXBUS with no
+PE named, so a stuck bus bit ends in an abort and never in a retirement.
+
+The counter copy counts down in complemented form from its own start and
+stop conditions. It compares the run flags every cycle and the counter values
+while a pass runs. An idle counter is reloaded by the next start, so a flip in
+it does no harm, and an alarm for it would repeat on every operation until
+this PE happened to start that kind of pass again.
+
 Fix pass and output
 ~~~~~~~~~~~~~~~~~~~
 

@@ -15,9 +15,9 @@ rtl/lkb_fmgr.v
 rtl/lkb_mmarray.v
 rtl/lkb_mmcsa.v
 rtl/lkb_mmpe.v
+rtl/lkb_mmpe_csa_chk.v
 rtl/lkb_mmpe_ctl.v
 rtl/lkb_mmpe_ctl_dup.v
-rtl/lkb_mmpe_eqt.v
 rtl/lkb_mmpe_res.v
 rtl/lkb_mmqadd.v
 rtl/lkb_opmem.v

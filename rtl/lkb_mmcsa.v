@@ -1,4 +1,7 @@
-// Carry-save tree of 3:2 layers with predicted parity on every layer
+// Carry-save tree of 3:2 layers with a parity check on every full-adder group
+//
+// The group alarms are registered before they are combined, so error reports the check of the
+// previous cycle.
 
 `include "lkb_defs.vh"
 
@@ -6,6 +9,10 @@ module lkb_mmcsa #(
     parameter NUM_IN = 6,
     parameter WIDTH  = 38
 ) (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    clear,
+    input  wire                    check,
     input  wire [NUM_IN*WIDTH-1:0] ops,
     input  wire [      NUM_IN-1:0] ops_par,
     output wire [       WIDTH-1:0] sum,
@@ -61,24 +68,33 @@ module lkb_mmcsa #(
   localparam LAYERS = layers_for(NUM_IN);
   localparam GROUPS_ALL = groups_before(NUM_IN, LAYERS);
 
-  wire [3*GROUPS_ALL*WIDTH-1:0] eqt_triples;
-  wire [GROUPS_ALL-1:0] eqt_par;
+  // Parities of every group, formed in a kept module from the adder outputs
+  wire [3*GROUPS_ALL*WIDTH-1:0] chk_triples;
+  wire [GROUPS_ALL*WIDTH-1:0] chk_sums;
+  wire [GROUPS_ALL*WIDTH-1:0] chk_majorities;
+  wire [GROUPS_ALL-1:0] chk_sum_par;
+  wire [GROUPS_ALL-1:0] chk_majority_par;
+  wire [GROUPS_ALL-1:0] chk_tester_par;
 
-  lkb_mmpe_eqt #(
+  lkb_mmpe_csa_chk #(
       .GROUPS(GROUPS_ALL),
       .WIDTH (WIDTH)
-  ) u_eqt (
-      .triples(eqt_triples),
-      .parity (eqt_par)
+  ) u_chk (
+      .triples     (chk_triples),
+      .sums        (chk_sums),
+      .majorities  (chk_majorities),
+      .sum_par     (chk_sum_par),
+      .majority_par(chk_majority_par),
+      .tester_par  (chk_tester_par)
   );
 
-  wire [NUM_IN*WIDTH-1:0] level    [0:LAYERS];
-  wire [      NUM_IN-1:0] level_par[0:LAYERS];
-  wire [      NUM_IN-1:0] level_err[0:LAYERS];
+  wire [NUM_IN*WIDTH-1:0] level         [0:LAYERS];
+  wire [      NUM_IN-1:0] level_par     [0:LAYERS];
+  wire [  GROUPS_ALL-1:0] group_err;
+  reg  [  GROUPS_ALL-1:0] group_err_reg;
 
   assign level[0]     = ops;
   assign level_par[0] = ops_par;
-  assign level_err[0] = {NUM_IN{1'b0}};
 
   genvar l;
   genvar g;
@@ -96,18 +112,22 @@ module lkb_mmcsa #(
         wire [WIDTH-1:0] s = x ^ y ^ z;
         wire [WIDTH-1:0] majority = (x & y) | (x & z) | (y & z);
 
-        // Tester inputs; the testers sit apart from the adder cells so a fault there cannot hide
-        assign eqt_triples[(3*(BASE+g))*WIDTH+:3*WIDTH] = {z, y, x};
+        assign chk_triples[(3*(BASE+g))*WIDTH+:3*WIDTH] = {z, y, x};
+        assign chk_sums[(BASE+g)*WIDTH+:WIDTH] = s;
+        assign chk_majorities[(BASE+g)*WIDTH+:WIDTH] = majority;
 
-        wire s_par_pred = level_par[l][3*g] ^ level_par[l][3*g+1] ^ level_par[l][3*g+2];
-        wire c_par_pred = s_par_pred ^ eqt_par[BASE+g];
+        // Each layer is checked on its own: the parity of its inputs (predicted from the operand
+        // parities in layer 0) against its sum outputs, and the sum, majority and tester parities
+        // against each other. The top carry bit is zero whenever the tree total fits in WIDTH bits.
+        wire in_par = level_par[l][3*g] ^ level_par[l][3*g+1] ^ level_par[l][3*g+2];
+        wire s_par = chk_sum_par[BASE+g];
+        wire c_par = chk_majority_par[BASE+g];
 
-        // The top carry bit is zero whenever the tree total fits in WIDTH bits
         assign level[l+1][(2*g)*WIDTH+:WIDTH] = s;
         assign level[l+1][(2*g+1)*WIDTH+:WIDTH] = {majority[WIDTH-2:0], 1'b0};
-        assign level_par[l+1][2*g] = s_par_pred;
-        assign level_par[l+1][2*g+1] = c_par_pred;
-        assign level_err[l+1][g] = ((^s) ^ s_par_pred) | ((^majority) ^ c_par_pred);
+        assign level_par[l+1][2*g] = s_par;
+        assign level_par[l+1][2*g+1] = c_par;
+        assign group_err[BASE+g] = (in_par ^ s_par) | (s_par ^ c_par ^ chk_tester_par[BASE+g]);
       end
 
       if (REST > 0) begin : g_pass
@@ -119,26 +139,22 @@ module lkb_mmcsa #(
         assign level[l+1][NUM_IN*WIDTH-1:(2*GROUPS+REST)*WIDTH] = {((NUM_IN - 2 * GROUPS - REST) * WIDTH) {1'b0}};
         assign level_par[l+1][NUM_IN-1:2*GROUPS+REST] = {(NUM_IN - 2 * GROUPS - REST) {1'b0}};
       end
-
-      if (GROUPS < NUM_IN) begin : g_err_fill
-        assign level_err[l+1][NUM_IN-1:GROUPS] = {(NUM_IN - GROUPS) {1'b0}};
-      end
     end
   endgenerate
 
-  // Collect layer alarms
-  wire [LAYERS:0] layer_error;
-  genvar e;
-  generate
-    for (e = 0; e <= LAYERS; e = e + 1) begin : g_err
-      assign layer_error[e] = |level_err[e];
-    end
-  endgenerate
+  // Registered group alarms
+  always @(posedge clk) begin
+    if (!rst_n || clear) group_err_reg <= {GROUPS_ALL{1'b0}};
+    else group_err_reg <= check ? group_err : {GROUPS_ALL{1'b0}};
+  end
 
-  assign sum       = level[LAYERS][WIDTH-1:0];
-  assign carry     = level[LAYERS][2*WIDTH-1:WIDTH];
-  assign sum_par   = level_par[LAYERS][0];
+  assign sum = level[LAYERS][WIDTH-1:0];
+  assign carry = level[LAYERS][2*WIDTH-1:WIDTH];
+
+  // Output parities come from the checker, not from the output nets, so a fault between the
+  // last layer and the register behind the tree shows up as a register parity error
+  assign sum_par = level_par[LAYERS][0];
   assign carry_par = level_par[LAYERS][1];
-  assign error     = |layer_error;
+  assign error = |group_err_reg;
 
 endmodule

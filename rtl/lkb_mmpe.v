@@ -254,6 +254,8 @@ module lkb_mmpe (
   wire mul_nt_par = fix_on ? fix_prev_par_reg : s_op_nt_par;
   wire [WW-1:0] mul_q = q_reg & {WW{q_gate}};
 
+  wire prod_on = link_use || fix_on;
+
   // Partial-product rows; a row's parity is its select bit times the operand parity
   wire [64*PROD_W-1:0] pp_rows;
   wire [63:0] pp_par;
@@ -271,14 +273,18 @@ module lkb_mmpe (
 
   wire [PROD_W-1:0] prod_sum;
   wire [PROD_W-1:0] prod_carry;
-  wire              prod_sum_par;
-  wire              prod_carry_par;
-  wire              prod_tree_err;
+  wire prod_sum_par;
+  wire prod_carry_par;
+  wire prod_tree_err;
 
   lkb_mmcsa #(
       .NUM_IN(64),
       .WIDTH (PROD_W)
   ) u_prod_tree (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush),
+      .check    (prod_on),
       .ops      (pp_rows),
       .ops_par  (pp_par),
       .sum      (prod_sum),
@@ -287,8 +293,6 @@ module lkb_mmpe (
       .carry_par(prod_carry_par),
       .error    (prod_tree_err)
   );
-
-  wire prod_on = link_use || fix_on;
 
   // Accumulate operands
   wire [DL_W-1:0] delay_out = delay_reg[FIX_DELAY-1];
@@ -342,6 +346,10 @@ module lkb_mmpe (
       .NUM_IN(6),
       .WIDTH (ACC_W)
   ) u_acc_tree (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush),
+      .check    (acc_en),
       .ops      (acc_ops),
       .ops_par  (acc_ops_par),
       .sum      (acc_sum),
@@ -391,6 +399,10 @@ module lkb_mmpe (
       .NUM_IN(5),
       .WIDTH (HI_W)
   ) u_hi_tree (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (flush),
+      .check    (acc_en),
       .ops      (hi_ops),
       .ops_par  (hi_ops_par),
       .sum      (hi_sum),
@@ -403,6 +415,13 @@ module lkb_mmpe (
   // Product register parity split into word and high parts
   wire prod_sum_hi_par = ^prod_sum[PROD_W-1:WW];
   wire prod_carry_hi_par = ^prod_carry[PROD_W-1:WW];
+  wire [3:0] prod_par = {
+    prod_carry_hi_par,
+    prod_carry_par ^ prod_carry_hi_par,
+    prod_sum_hi_par,
+    prod_sum_par ^ prod_sum_hi_par
+  };
+  wire [1:0] hi_par = {hi_carry_par, hi_sum_par};
 
   // Quotient, multiplier and product registers
   //
@@ -462,14 +481,9 @@ module lkb_mmpe (
         prod_carry_reg <= {PROD_W{1'b0}};
         prod_par_reg   <= 4'b0000;
       end else if (prod_on) begin
-        prod_sum_reg <= prod_sum;
+        prod_sum_reg   <= prod_sum;
         prod_carry_reg <= prod_carry;
-        prod_par_reg <= {
-          prod_carry_hi_par,
-          prod_carry_par ^ prod_carry_hi_par,
-          prod_sum_hi_par,
-          prod_sum_par ^ prod_sum_hi_par
-        };
+        prod_par_reg   <= prod_par;
       end
 
       if (normal_start) begin
@@ -483,7 +497,7 @@ module lkb_mmpe (
       end else if (acc_en) begin
         hi_sum_reg   <= hi_sum;
         hi_carry_reg <= hi_carry;
-        hi_par_reg   <= {hi_carry_par, hi_sum_par};
+        hi_par_reg   <= hi_par;
       end
 
       if (acc_en) begin
@@ -660,22 +674,8 @@ module lkb_mmpe (
   end
   wire fix_quiet = fix_bad || fix_fault_reg;
 
-  // Tree alarms, registered before they are combined
-  reg  prod_err_reg;
-  reg  acc_err_reg;
-  reg  hi_err_reg;
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      prod_err_reg <= 1'b0;
-      acc_err_reg  <= 1'b0;
-      hi_err_reg   <= 1'b0;
-    end else begin
-      prod_err_reg <= prod_on && prod_tree_err;
-      acc_err_reg  <= acc_en && acc_tree_err;
-      hi_err_reg   <= acc_en && hi_tree_err;
-    end
-  end
-  wire csa_err = prod_err_reg || acc_err_reg || hi_err_reg;
+  // Tree alarms, registered in the trees before they are combined
+  wire csa_err = prod_tree_err || acc_tree_err || hi_tree_err;
 
   // Alarm word: a tree names the pass cycle it works in and a register names the cycle it was
   // loaded in. Cycle j is the one in which the product stage takes operand word j and the
@@ -736,15 +736,18 @@ module lkb_mmpe (
       if (csa_err) begin
         err_word_reg <= word_now;
         err_iter_reg <= tree_iter_reg;
-      end else if (reg_err_now || qadd_err) begin
+      end else if (reg_err_now) begin
         err_word_reg <= any_start ? {`LKB_WIDX_W{1'b0}} : word_now;
         err_iter_reg <= any_start ? start_iter : iter;
       end else if (pass_mismatch) begin
         err_word_reg <= {`LKB_WIDX_W{1'b0}};
         err_iter_reg <= chk_iter_reg;
-      end else begin
+      end else if (fix_mismatch) begin
         err_word_reg <= {`LKB_WIDX_W{1'b0}};
         err_iter_reg <= fix_iter_reg;
+      end else begin
+        err_word_reg <= {`LKB_WIDX_W{1'b0}};
+        err_iter_reg <= any_start ? start_iter : iter;
       end
     end
   end
