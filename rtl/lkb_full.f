@@ -13,6 +13,7 @@ rtl/lkb_fmgr.v
 rtl/lkb_mmarray.v
 rtl/lkb_mmcsa.v
 rtl/lkb_mmpe.v
+rtl/lkb_mmpe_acc.v
 rtl/lkb_mmpe_csa_chk.v
 rtl/lkb_mmpe_ctl.v
 rtl/lkb_mmpe_ctl_dup.v

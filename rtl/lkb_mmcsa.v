@@ -6,8 +6,9 @@
 `include "lkb_defs.vh"
 
 module lkb_mmcsa #(
-    parameter NUM_IN = 6,
-    parameter WIDTH  = 38
+    parameter NUM_IN     = 6,
+    parameter WIDTH      = 38,
+    parameter CHECK_LAST = 1
 ) (
     input  wire                    clk,
     input  wire                    rst_n,
@@ -120,14 +121,23 @@ module lkb_mmcsa #(
         // parities in layer 0) against its sum outputs, and the sum, majority and tester parities
         // against each other. The top carry bit is zero whenever the tree total fits in WIDTH bits.
         wire in_par = level_par[l][3*g] ^ level_par[l][3*g+1] ^ level_par[l][3*g+2];
-        wire s_par = chk_sum_par[BASE+g];
-        wire c_par = chk_majority_par[BASE+g];
 
-        assign level[l+1][(2*g)*WIDTH+:WIDTH] = s;
+        assign level[l+1][(2*g)*WIDTH+:WIDTH]   = s;
         assign level[l+1][(2*g+1)*WIDTH+:WIDTH] = {majority[WIDTH-2:0], 1'b0};
-        assign level_par[l+1][2*g] = s_par;
-        assign level_par[l+1][2*g+1] = c_par;
-        assign group_err[BASE+g] = (in_par ^ s_par) | (s_par ^ c_par ^ chk_tester_par[BASE+g]);
+
+        if (CHECK_LAST || (l < LAYERS - 1)) begin : g_check
+          wire s_par = chk_sum_par[BASE+g];
+          wire c_par = chk_majority_par[BASE+g];
+          assign level_par[l+1][2*g] = s_par;
+          assign level_par[l+1][2*g+1] = c_par;
+          assign group_err[BASE+g] = (in_par ^ s_par) | (s_par ^ c_par ^ chk_tester_par[BASE+g]);
+        end else begin : g_predict
+          // The last layer passes predicted parities to the register behind the tree, whose
+          // parity check covers it, to keep the output parity trees out of this cycle
+          assign level_par[l+1][2*g] = in_par;
+          assign level_par[l+1][2*g+1] = in_par ^ chk_tester_par[BASE+g];
+          assign group_err[BASE+g] = 1'b0;
+        end
       end
 
       if (REST > 0) begin : g_pass
@@ -151,8 +161,8 @@ module lkb_mmcsa #(
   assign sum = level[LAYERS][WIDTH-1:0];
   assign carry = level[LAYERS][2*WIDTH-1:WIDTH];
 
-  // Output parities come from the checker, not from the output nets, so a fault between the
-  // last layer and the register behind the tree shows up as a register parity error
+  // Output parities come from the checker or the prediction, not from the output nets, so a fault
+  // between the last layer and the register behind the tree shows up as a register parity error
   assign sum_par = level_par[LAYERS][0];
   assign carry_par = level_par[LAYERS][1];
   assign error = |group_err_reg;

@@ -84,9 +84,7 @@ module lkb_mmpe (
 
   localparam WW = `LKB_WORD_W;
   localparam PROD_W = 65;
-  localparam ACC_W = 38;
   localparam HI_W = 35;
-  localparam FIX_DELAY = 7;
 
   localparam [1:0] MODE_MM = 2'd0;
   localparam [1:0] MODE_PROD = 2'd1;
@@ -103,6 +101,7 @@ module lkb_mmpe (
   wire [`LKB_ITER_W-1:0] iter;
   wire fix_on;
   wire [`LKB_LEN_W-1:0] fix_f;
+  wire fix_sel_n;
   wire link_use;
   wire normal_last;
   wire in_last;
@@ -140,6 +139,7 @@ module lkb_mmpe (
       .iter           (iter),
       .fix_on         (fix_on),
       .fix_f          (fix_f),
+      .fix_sel_n      (fix_sel_n),
       .link_use       (link_use),
       .normal_last    (normal_last),
       .in_last        (in_last),
@@ -177,59 +177,55 @@ module lkb_mmpe (
   );
 
   // Datapath registers
-  reg [        WW-1:0] a_reg;
-  reg                  a_par_reg;
-  reg [        WW-1:0] q_reg;
-  reg                  q_par_reg;
-  reg [           1:0] ov_reg;
-  reg [    PROD_W-1:0] prod_sum_reg;
-  reg [    PROD_W-1:0] prod_carry_reg;
-  reg [           3:0] prod_par_reg;
-  reg [      HI_W-1:0] hi_sum_reg;
-  reg [      HI_W-1:0] hi_carry_reg;
-  reg [           1:0] hi_par_reg;
-  reg                  link_valid_reg;
-  reg                  link_first_reg;
-  reg                  link_chk_reg;
-  reg [        WW-1:0] link_sum_reg;
-  reg [          WW:0] link_carry_reg;
-  reg                  link_sum_par_reg;
-  reg                  link_carry_par_reg;
-  reg                  op1_valid_reg;
-  reg [        WW-1:0] op1_b_reg;
-  reg                  op1_b_par_reg;
-  reg [        WW-1:0] op1_nt_reg;
-  reg                  op1_nt_par_reg;
-  reg                  op2_valid_reg;
-  reg [        WW-1:0] op2_b_reg;
-  reg                  op2_b_par_reg;
-  reg [        WW-1:0] op2_nt_reg;
-  reg                  op2_nt_par_reg;
-  reg [        WW-1:0] fix_prev_reg;
-  reg                  fix_prev_par_reg;
-  reg                  emit_valid_reg;
-  reg [`LKB_CSW_W-1:0] emit_word_reg;
-  reg [           1:0] emit_par_reg;
-  reg                  q_valid_reg;
-  reg                  qf_valid_reg;
-  reg [        WW-1:0] qf_data_reg;
-
-  // Fix-pass delay line of link words (sum, carry, two parity bits)
-  localparam DL_W = WW + WW + 1 + 2;
-  reg [DL_W-1:0] delay_reg[0:FIX_DELAY-1];
+  reg  [        WW-1:0] a_reg;
+  reg                   a_par_reg;
+  reg  [        WW-1:0] q_reg;
+  reg                   q_par_reg;
+  reg  [           1:0] ov_reg;
+  reg  [    PROD_W-1:0] prod_sum_reg;
+  reg  [    PROD_W-1:0] prod_carry_reg;
+  reg  [           1:0] prod_par_reg;
+  reg  [      HI_W-1:0] hi_sum_reg;
+  reg  [      HI_W-1:0] hi_carry_reg;
+  reg  [           1:0] hi_par_reg;
+  reg                   link_valid_reg;
+  reg                   link_first_reg;
+  reg                   link_chk_reg;
+  reg  [        WW-1:0] link_sum_reg;
+  reg  [          WW:0] link_carry_reg;
+  reg                   link_sum_par_reg;
+  reg                   link_carry_par_reg;
+  reg                   op1_valid_reg;
+  reg  [        WW-1:0] op1_b_reg;
+  reg                   op1_b_par_reg;
+  reg  [        WW-1:0] op1_nt_reg;
+  reg                   op1_nt_par_reg;
+  reg                   op2_valid_reg;
+  reg  [        WW-1:0] op2_b_reg;
+  reg                   op2_b_par_reg;
+  reg  [        WW-1:0] op2_nt_reg;
+  reg                   op2_nt_par_reg;
+  reg  [        WW-1:0] fix_prev_reg;
+  reg                   fix_prev_par_reg;
+  reg                   emit_valid_reg;
+  reg  [`LKB_CSW_W-1:0] emit_word_reg;
+  reg  [           1:0] emit_par_reg;
+  reg                   q_valid_reg;
+  reg                   qf_valid_reg;
+  reg  [        WW-1:0] qf_data_reg;
 
   // Quotient resolve
-  wire resolve_own = fix_resolve_qf0 || fix_resolve_qf1;
-  wire [WW-1:0] rs_sum = resolve_own ? link_sum_reg : s_link_sum;
-  wire [WW:0] rs_carry = resolve_own ? link_carry_reg : s_link_carry;
+  wire                  resolve_own = fix_resolve_qf0 || fix_resolve_qf1;
+  wire [        WW-1:0] rs_sum = resolve_own ? link_sum_reg : s_link_sum;
+  wire [          WW:0] rs_carry = resolve_own ? link_carry_reg : s_link_carry;
   // The carry out of q_f's low word belongs to its high word
-  wire [1:0] rs_cin = (fix_resolve_t1 || fix_resolve_qf1) ? ov_reg : 2'd0;
+  wire [           1:0] rs_cin = (fix_resolve_t1 || fix_resolve_qf1) ? ov_reg : 2'd0;
 
-  wire [WW+1:0] rs_main = {2'b00, rs_sum} + {1'b0, rs_carry} + {{WW{1'b0}}, rs_cin};
+  wire [        WW+1:0] rs_main = {2'b00, rs_sum} + {1'b0, rs_carry} + {{WW{1'b0}}, rs_cin};
 
   // The duplicate sits in its own module, kept whole by synthesis, because an inline copy is
   // merged with rs_main and the compare is then tied low
-  wire [WW+1:0] rs_dup;
+  wire [        WW+1:0] rs_dup;
   lkb_mmqadd u_qadd_dup (
       .sum  (rs_sum),
       .carry(rs_carry),
@@ -248,8 +244,8 @@ module lkb_mmpe (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Product stage operands
-  wire [WW-1:0] mul_b = fix_on ? fix_word : s_op_b;
-  wire mul_b_par = fix_on ? fix_par : s_op_b_par;
+  wire [WW-1:0] mul_b = fix_sel_n ? s_op_b : fix_word;
+  wire mul_b_par = fix_sel_n ? s_op_b_par : fix_par;
   wire [WW-1:0] mul_nt = fix_on ? fix_prev_reg : s_op_nt;
   wire mul_nt_par = fix_on ? fix_prev_par_reg : s_op_nt_par;
   wire [WW-1:0] mul_q = q_reg & {WW{q_gate}};
@@ -278,8 +274,9 @@ module lkb_mmpe (
   wire prod_tree_err;
 
   lkb_mmcsa #(
-      .NUM_IN(64),
-      .WIDTH (PROD_W)
+      .NUM_IN    (64),
+      .WIDTH     (PROD_W),
+      .CHECK_LAST(0)
   ) u_prod_tree (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -294,133 +291,54 @@ module lkb_mmpe (
       .error    (prod_tree_err)
   );
 
-  // Accumulate operands
-  wire [DL_W-1:0] delay_out = delay_reg[FIX_DELAY-1];
-  reg [WW-1:0] t_sum;
-  reg [WW:0] t_carry;
-  reg t_sum_par;
-  reg t_carry_par;
-  always @(*) begin
-    t_sum       = {WW{1'b0}};
-    t_carry     = {(WW + 1) {1'b0}};
-    t_sum_par   = 1'b0;
-    t_carry_par = 1'b0;
-    if (fix_acc_t) begin
-      t_sum       = delay_out[WW-1:0];
-      t_carry     = delay_out[2*WW:WW];
-      t_sum_par   = delay_out[2*WW+1];
-      t_carry_par = delay_out[2*WW+2];
-    end else if (link_use) begin
-      t_sum       = s_link_sum;
-      t_carry     = s_link_carry;
-      t_sum_par   = s_link_sum_par;
-      t_carry_par = s_link_carry_par;
-    end
-  end
-
-  wire [6*ACC_W-1:0] acc_ops = {
-    {(ACC_W - HI_W) {1'b0}},
-    hi_carry_reg,
-    {(ACC_W - HI_W) {1'b0}},
-    hi_sum_reg,
-    {(ACC_W - WW) {1'b0}},
-    prod_carry_reg[WW-1:0],
-    {(ACC_W - WW) {1'b0}},
-    prod_sum_reg[WW-1:0],
-    {(ACC_W - WW - 1) {1'b0}},
-    t_carry,
-    {(ACC_W - WW) {1'b0}},
-    t_sum
-  };
-  wire [5:0] acc_ops_par = {
-    hi_par_reg[1], hi_par_reg[0], prod_par_reg[2], prod_par_reg[0], t_carry_par, t_sum_par
-  };
-
-  wire [ACC_W-1:0] acc_sum;
-  wire [ACC_W-1:0] acc_carry;
-  wire acc_sum_par;
-  wire acc_carry_par;
-  wire acc_tree_err;
-
-  lkb_mmcsa #(
-      .NUM_IN(6),
-      .WIDTH (ACC_W)
-  ) u_acc_tree (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (flush),
-      .check    (acc_en),
-      .ops      (acc_ops),
-      .ops_par  (acc_ops_par),
-      .sum      (acc_sum),
-      .carry    (acc_carry),
-      .sum_par  (acc_sum_par),
-      .carry_par(acc_carry_par),
-      .error    (acc_tree_err)
-  );
-
-  // Word out and the part carried to the next word
-  wire [WW-1:0] out_sum = acc_sum[WW-1:0];
-  wire [WW:0] out_carry = acc_carry[WW:0];
-  wire out_sum_hi_par = ^acc_sum[ACC_W-1:WW];
-  wire out_carry_hi_par = ^acc_carry[ACC_W-1:WW+1];
-  wire out_sum_par = acc_sum_par ^ out_sum_hi_par;
-  wire out_carry_par = acc_carry_par ^ out_carry_hi_par;
-
-  // Words 0 and 1 of the fix sum are zero modulo 2^32, so their sum and carry words add up
-  // to 0 or 2^32 and a nonzero test gives the carry without an adder
-  wire fix_low_nz = fix_low && ((|out_sum) || (|out_carry[WW-1:0]));
-  wire fix_low_top = fix_low && out_carry[WW];
-
-  wire [5*HI_W-1:0] hi_ops = {
-    {(HI_W - 1) {1'b0}},
-    fix_low_top,
-    {(HI_W - (PROD_W - WW)) {1'b0}},
-    prod_carry_reg[PROD_W-1:WW],
-    {(HI_W - (PROD_W - WW)) {1'b0}},
-    prod_sum_reg[PROD_W-1:WW],
-    {(HI_W - (ACC_W - WW)) {1'b0}},
-    acc_carry[ACC_W-1:WW+1],
-    fix_low_nz,
-    {(HI_W - (ACC_W - WW)) {1'b0}},
-    acc_sum[ACC_W-1:WW]
-  };
-  wire [4:0] hi_ops_par = {
-    fix_low_top, prod_par_reg[3], prod_par_reg[1], out_carry_hi_par ^ fix_low_nz, out_sum_hi_par
-  };
-
+  // Accumulate stage
+  wire [WW-1:0] out_sum;
+  wire [WW:0] out_carry;
+  wire out_sum_par;
+  wire out_carry_par;
   wire [HI_W-1:0] hi_sum;
   wire [HI_W-1:0] hi_carry;
   wire hi_sum_par;
   wire hi_carry_par;
-  wire hi_tree_err;
+  wire acc_tree_err;
+  wire delay_par_err;
 
-  lkb_mmcsa #(
-      .NUM_IN(5),
-      .WIDTH (HI_W)
-  ) u_hi_tree (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (flush),
-      .check    (acc_en),
-      .ops      (hi_ops),
-      .ops_par  (hi_ops_par),
-      .sum      (hi_sum),
-      .carry    (hi_carry),
-      .sum_par  (hi_sum_par),
-      .carry_par(hi_carry_par),
-      .error    (hi_tree_err)
+  lkb_mmpe_acc #(
+      .PROD_W(PROD_W),
+      .HI_W  (HI_W)
+  ) u_acc (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .fix_shift       (fix_start || fix_on),
+      .fix_acc_t       (fix_acc_t),
+      .fix_low         (fix_low),
+      .link_use        (link_use),
+      .acc_en          (acc_en),
+      .s_link_sum      (s_link_sum),
+      .s_link_carry    (s_link_carry),
+      .s_link_sum_par  (s_link_sum_par),
+      .s_link_carry_par(s_link_carry_par),
+      .prod_sum        (prod_sum_reg),
+      .prod_carry      (prod_carry_reg),
+      .prod_par        (prod_par_reg),
+      .hi_sum_in       (hi_sum_reg),
+      .hi_carry_in     (hi_carry_reg),
+      .hi_par_in       (hi_par_reg),
+      .out_sum         (out_sum),
+      .out_carry       (out_carry),
+      .out_sum_par     (out_sum_par),
+      .out_carry_par   (out_carry_par),
+      .hi_sum          (hi_sum),
+      .hi_carry        (hi_carry),
+      .hi_sum_par      (hi_sum_par),
+      .hi_carry_par    (hi_carry_par),
+      .tree_err        (acc_tree_err),
+      .delay_err       (delay_par_err)
   );
 
-  // Product register parity split into word and high parts
-  wire prod_sum_hi_par = ^prod_sum[PROD_W-1:WW];
-  wire prod_carry_hi_par = ^prod_carry[PROD_W-1:WW];
-  wire [3:0] prod_par = {
-    prod_carry_hi_par,
-    prod_carry_par ^ prod_carry_hi_par,
-    prod_sum_hi_par,
-    prod_sum_par ^ prod_sum_hi_par
-  };
+  // Product register parity over the whole word; the stage after it splits it
+  wire [1:0] prod_par = {prod_carry_par, prod_sum_par};
   wire [1:0] hi_par = {hi_carry_par, hi_sum_par};
 
   // Quotient, multiplier and product registers
@@ -436,7 +354,7 @@ module lkb_mmpe (
       ov_reg             <= 2'd0;
       prod_sum_reg       <= {PROD_W{1'b0}};
       prod_carry_reg     <= {PROD_W{1'b0}};
-      prod_par_reg       <= 4'b0000;
+      prod_par_reg       <= 2'b00;
       hi_sum_reg         <= {HI_W{1'b0}};
       hi_carry_reg       <= {HI_W{1'b0}};
       hi_par_reg         <= 2'b00;
@@ -479,7 +397,7 @@ module lkb_mmpe (
       if (normal_start || fix_start) begin
         prod_sum_reg   <= {PROD_W{1'b0}};
         prod_carry_reg <= {PROD_W{1'b0}};
-        prod_par_reg   <= 4'b0000;
+        prod_par_reg   <= 2'b00;
       end else if (prod_on) begin
         prod_sum_reg   <= prod_sum;
         prod_carry_reg <= prod_carry;
@@ -528,17 +446,6 @@ module lkb_mmpe (
       end
 
       if (fix_resolve_qf0 || fix_resolve_qf1) qf_data_reg <= rs_q;
-    end
-  end
-
-  // Fix-pass delay line, shifted only while a fix pass runs
-  integer d;
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      for (d = 0; d < FIX_DELAY; d = d + 1) delay_reg[d] <= {DL_W{1'b0}};
-    end else if (fix_start || fix_on) begin
-      delay_reg[0] <= {s_link_carry_par, s_link_sum_par, s_link_carry, s_link_sum};
-      for (d = 1; d < FIX_DELAY; d = d + 1) delay_reg[d] <= delay_reg[d-1];
     end
   end
 
@@ -642,10 +549,8 @@ module lkb_mmpe (
   wire link_par_err = link_chk_reg &&
       (((^link_sum_reg) ^ link_sum_par_reg) || ((^link_carry_reg) ^ link_carry_par_reg));
   wire acc_reg_par_err = acc_en && (
-      ((^prod_sum_reg[WW-1:0]) ^ prod_par_reg[0]) ||
-      ((^prod_sum_reg[PROD_W-1:WW]) ^ prod_par_reg[1]) ||
-      ((^prod_carry_reg[WW-1:0]) ^ prod_par_reg[2]) ||
-      ((^prod_carry_reg[PROD_W-1:WW]) ^ prod_par_reg[3]) ||
+      ((^prod_sum_reg) ^ prod_par_reg[0]) ||
+      ((^prod_carry_reg) ^ prod_par_reg[1]) ||
       ((^hi_sum_reg) ^ hi_par_reg[0]) ||
       ((^hi_carry_reg) ^ hi_par_reg[1]));
   wire mul_reg_par_err = prod_on && (((^a_reg) ^ a_par_reg) || ((^q_reg) ^ q_par_reg));
@@ -655,8 +560,6 @@ module lkb_mmpe (
       (((^op2_b_reg) ^ op2_b_par_reg) || ((^op2_nt_reg) ^ op2_nt_par_reg));
   wire emit_par_err = emit_valid_reg &&
       (((^emit_word_reg[WW-1:0]) ^ emit_par_reg[0]) || ((^emit_word_reg[`LKB_CSW_W-1:WW]) ^ emit_par_reg[1]));
-  wire delay_par_err = fix_acc_t &&
-      (((^delay_out[WW-1:0]) ^ delay_out[2*WW+1]) || ((^delay_out[2*WW:WW]) ^ delay_out[2*WW+2]));
 
   wire reg_err_now = link_par_err || acc_reg_par_err || mul_reg_par_err || op1_par_err ||
       op2_par_err || emit_par_err || delay_par_err;
@@ -675,7 +578,7 @@ module lkb_mmpe (
   wire fix_quiet = fix_bad || fix_fault_reg;
 
   // Tree alarms, registered in the trees before they are combined
-  wire csa_err = prod_tree_err || acc_tree_err || hi_tree_err;
+  wire csa_err = prod_tree_err || acc_tree_err;
 
   // Alarm word: a tree names the pass cycle it works in and a register names the cycle it was
   // loaded in. Cycle j is the one in which the product stage takes operand word j and the

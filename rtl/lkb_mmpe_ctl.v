@@ -25,6 +25,7 @@ module lkb_mmpe_ctl (
     output wire [`LKB_ITER_W-1:0] iter,
     output wire                   fix_on,
     output wire [ `LKB_LEN_W-1:0] fix_f,
+    output wire                   fix_sel_n,
 
     // Normal pass flags
     output wire link_use,
@@ -83,6 +84,7 @@ module lkb_mmpe_ctl (
   reg [         LW-1:0] fix_f_reg;
   reg [         LW-1:0] fix_f_next;
 
+  reg                   fix_sel_n_reg;
   reg                   link_use_reg;
   reg                   normal_last_reg;
   reg                   in_last_reg;
@@ -160,6 +162,7 @@ module lkb_mmpe_ctl (
       iter_reg            <= {`LKB_ITER_W{1'b0}};
       fix_on_reg          <= 1'b0;
       fix_f_reg           <= 8'd0;
+      fix_sel_n_reg       <= 1'b1;
       link_use_reg        <= 1'b0;
       normal_last_reg     <= 1'b0;
       in_last_reg         <= 1'b0;
@@ -188,6 +191,7 @@ module lkb_mmpe_ctl (
       iter_reg <= iter_next;
       fix_on_reg <= fix_on_next;
       fix_f_reg <= fix_f_next;
+      fix_sel_n_reg <= !fix_on_next;
 
       link_use_reg <= acc_on_next && (acc_j_next < words_next - 8'd1);
       normal_last_reg <= acc_on_next && (acc_j_next == words_next - 8'd1);
@@ -221,6 +225,11 @@ module lkb_mmpe_ctl (
   assign iter            = iter_reg;
   assign fix_on          = fix_on_reg;
   assign fix_f           = fix_f_reg;
+
+  // A complemented copy of fix_on for the first multiplier's operand select. It halves the
+  // fanout of fix_on on the worst path, and being complemented it is not merged back into fix_on.
+  assign fix_sel_n       = fix_sel_n_reg;
+
   assign link_use        = link_use_reg;
   assign normal_last     = normal_last_reg;
   assign in_last         = in_last_reg;

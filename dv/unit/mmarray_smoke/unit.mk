@@ -1,7 +1,7 @@
 # lkb_mmarray smoke test: MM, PROD and PRODNT results, pass schedule and fault probes
 
 MMARRAY_SMOKE_SRC := dv/unit/mmarray_smoke/lkb_mmarray_smoke_tb.sv rtl/lkb_mmarray.v \
-	rtl/lkb_mmpe.v rtl/lkb_mmpe_ctl.v rtl/lkb_mmpe_ctl_dup.v rtl/lkb_mmpe_res.v rtl/lkb_mmqadd.v rtl/lkb_mmcsa.v rtl/lkb_mmpe_csa_chk.v rtl/checkers/lkb_mmarray_chk.sv
+	rtl/lkb_mmpe.v rtl/lkb_mmpe_acc.v rtl/lkb_mmpe_ctl.v rtl/lkb_mmpe_ctl_dup.v rtl/lkb_mmpe_res.v rtl/lkb_mmqadd.v rtl/lkb_mmcsa.v rtl/lkb_mmpe_csa_chk.v rtl/checkers/lkb_mmarray_chk.sv
 
 # Build sizes as NUM_PE MAX_WORDS
 MMARRAY_SMOKE_SIZE_reduced := 4 16
