@@ -354,15 +354,18 @@ re-reads them from their banks.
 Inside a PE
 ~~~~~~~~~~~
 
-``lkb_mmpe`` holds the three stages and their registers. Its control,
-checks and redundant copies sit in modules of their own:
+``lkb_mmpe`` holds the resolve and product stages and every pipeline
+register. The accumulate stage, the control, the checks and the redundant
+copies sit in modules of their own:
 
 =====================  ==========================================================
 Module                 Contents
 =====================  ==========================================================
+``lkb_mmpe_acc``       Accumulate and high trees, their operand muxes and the
+                       fix-pass delay line
 ``lkb_mmpe_ctl``       Pass counters and every flag that steers the datapath,
                        decoded from the next state and registered
-``lkb_mmpe_ctl_dup``   Complemented copy of the pass counters, compared every cycle
+``lkb_mmpe_ctl_dup``   Complemented copy of the pass counters
 ``lkb_mmpe_res``       Per-pass residue checks of normal and fix passes
 ``lkb_mmqadd``         Second quotient adder, built as a complemented subtraction
 ``lkb_mmcsa``          Carry-save tree with a parity check on every layer
@@ -371,7 +374,9 @@ Module                 Contents
 
 Synthesis can prove a duplicate equal to the logic it checks and fold the
 compare away, so ``lkb_mmqadd``, ``lkb_mmpe_ctl_dup`` and ``lkb_mmpe_csa_chk``
-must stay separate hierarchies in the netlist.
+must stay separate hierarchies in the netlist. The datapath never sees a
+compare against the pass length. For example, ``link_use`` for cycle j+1 is
+formed in cycle j from the next value of the word counter.
 
 Each 3:2 layer of a tree is checked on its own. The parity of the layer's
 three inputs must equal the parity of its sum outputs, and the parities of
@@ -380,9 +385,11 @@ which equals sum XOR majority bit by bit) must add up to zero. Layer 0 takes
 its input parities from the operands (a partial-product row has the parity of
 its select bit times the operand parity), and every later layer takes them
 from the checker of the layer before. No parity is carried through the whole
-tree, so the deepest check is only a few gates longer than the tree itself. The datapath never sees a
-compare against ``words``. For example, ``link_use`` for cycle j+1 is formed
-in cycle j from the next value of the word counter.
+tree, so the deepest check is only a few gates longer than the tree itself.
+The last layer of the product tree is the exception. It passes predicted
+parities of its two outputs to the product register, and the register's
+parity check in the next cycle covers that layer, which keeps the 65-bit
+parity trees of the product out of the product cycle.
 
 The PE reports on its own outputs, each registered and each quiet while the
 PE is retired:
@@ -391,7 +398,7 @@ PE is retired:
 Output        Raised when
 ============  ===============================================================
 ``err_csa``   A layer of the product, accumulate or high tree fails its
-              predicted parity. The flags of the three trees are registered
+              check. The flags of the three trees are registered
               before they are combined, so the alarm comes one cycle later
               than the other register checks, with the word of the cycle in
               which the tree worked.

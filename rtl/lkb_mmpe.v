@@ -103,6 +103,7 @@ module lkb_mmpe (
   wire [`LKB_LEN_W-1:0] fix_f;
   wire fix_sel_n;
   wire link_use;
+  wire prod_on;
   wire normal_last;
   wire in_last;
   wire normal_emit;
@@ -141,6 +142,7 @@ module lkb_mmpe (
       .fix_f          (fix_f),
       .fix_sel_n      (fix_sel_n),
       .link_use       (link_use),
+      .prod_on        (prod_on),
       .normal_last    (normal_last),
       .in_last        (in_last),
       .normal_emit    (normal_emit),
@@ -249,8 +251,6 @@ module lkb_mmpe (
   wire [WW-1:0] mul_nt = fix_on ? fix_prev_reg : s_op_nt;
   wire mul_nt_par = fix_on ? fix_prev_par_reg : s_op_nt_par;
   wire [WW-1:0] mul_q = q_reg & {WW{q_gate}};
-
-  wire prod_on = link_use || fix_on;
 
   // Partial-product rows; a row's parity is its select bit times the operand parity
   wire [64*PROD_W-1:0] pp_rows;

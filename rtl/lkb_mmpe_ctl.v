@@ -29,6 +29,7 @@ module lkb_mmpe_ctl (
 
     // Normal pass flags
     output wire link_use,
+    output wire prod_on,
     output wire normal_last,
     output wire in_last,
     output wire normal_emit,
@@ -85,6 +86,7 @@ module lkb_mmpe_ctl (
   reg [         LW-1:0] fix_f_next;
 
   reg                   fix_sel_n_reg;
+  reg                   prod_on_reg;
   reg                   link_use_reg;
   reg                   normal_last_reg;
   reg                   in_last_reg;
@@ -163,6 +165,7 @@ module lkb_mmpe_ctl (
       fix_on_reg          <= 1'b0;
       fix_f_reg           <= 8'd0;
       fix_sel_n_reg       <= 1'b1;
+      prod_on_reg         <= 1'b0;
       link_use_reg        <= 1'b0;
       normal_last_reg     <= 1'b0;
       in_last_reg         <= 1'b0;
@@ -194,6 +197,8 @@ module lkb_mmpe_ctl (
       fix_sel_n_reg <= !fix_on_next;
 
       link_use_reg <= acc_on_next && (acc_j_next < words_next - 8'd1);
+
+      prod_on_reg <= (acc_on_next && (acc_j_next < words_next - 8'd1)) || fix_on_next;
       normal_last_reg <= acc_on_next && (acc_j_next == words_next - 8'd1);
       in_last_reg <= acc_on_next && (acc_j_next == words_next - 8'd2);
       normal_emit_reg <= acc_on_next && (acc_j_next < emit_words_next);
@@ -231,6 +236,8 @@ module lkb_mmpe_ctl (
   assign fix_sel_n       = fix_sel_n_reg;
 
   assign link_use        = link_use_reg;
+
+  assign prod_on         = prod_on_reg;
   assign normal_last     = normal_last_reg;
   assign in_last         = in_last_reg;
   assign normal_emit     = normal_emit_reg;
