@@ -25,9 +25,11 @@ module lkb_mmpe_ctl (
     output wire [`LKB_ITER_W-1:0] iter,
     output wire                   fix_on,
     output wire [ `LKB_LEN_W-1:0] fix_f,
+    output wire                   fix_sel_n,
 
     // Normal pass flags
     output wire link_use,
+    output wire prod_on,
     output wire normal_last,
     output wire in_last,
     output wire normal_emit,
@@ -83,6 +85,8 @@ module lkb_mmpe_ctl (
   reg [         LW-1:0] fix_f_reg;
   reg [         LW-1:0] fix_f_next;
 
+  reg                   fix_sel_n_reg;
+  reg                   prod_on_reg;
   reg                   link_use_reg;
   reg                   normal_last_reg;
   reg                   in_last_reg;
@@ -160,6 +164,8 @@ module lkb_mmpe_ctl (
       iter_reg            <= {`LKB_ITER_W{1'b0}};
       fix_on_reg          <= 1'b0;
       fix_f_reg           <= 8'd0;
+      fix_sel_n_reg       <= 1'b1;
+      prod_on_reg         <= 1'b0;
       link_use_reg        <= 1'b0;
       normal_last_reg     <= 1'b0;
       in_last_reg         <= 1'b0;
@@ -188,8 +194,11 @@ module lkb_mmpe_ctl (
       iter_reg <= iter_next;
       fix_on_reg <= fix_on_next;
       fix_f_reg <= fix_f_next;
+      fix_sel_n_reg <= !fix_on_next;
 
       link_use_reg <= acc_on_next && (acc_j_next < words_next - 8'd1);
+
+      prod_on_reg <= (acc_on_next && (acc_j_next < words_next - 8'd1)) || fix_on_next;
       normal_last_reg <= acc_on_next && (acc_j_next == words_next - 8'd1);
       in_last_reg <= acc_on_next && (acc_j_next == words_next - 8'd2);
       normal_emit_reg <= acc_on_next && (acc_j_next < emit_words_next);
@@ -221,7 +230,14 @@ module lkb_mmpe_ctl (
   assign iter            = iter_reg;
   assign fix_on          = fix_on_reg;
   assign fix_f           = fix_f_reg;
+
+  // A complemented copy of fix_on for the first multiplier's operand select. It halves the
+  // fanout of fix_on on the worst path, and being complemented it is not merged back into fix_on.
+  assign fix_sel_n       = fix_sel_n_reg;
+
   assign link_use        = link_use_reg;
+
+  assign prod_on         = prod_on_reg;
   assign normal_last     = normal_last_reg;
   assign in_last         = in_last_reg;
   assign normal_emit     = normal_emit_reg;
