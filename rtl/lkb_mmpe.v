@@ -246,10 +246,10 @@ module lkb_mmpe (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Product stage operands
-  wire [WW-1:0] mul_b = fix_sel_n ? s_op_b : fix_word;
-  wire mul_b_par = fix_sel_n ? s_op_b_par : fix_par;
-  wire [WW-1:0] mul_nt = fix_on ? fix_prev_reg : s_op_nt;
-  wire mul_nt_par = fix_on ? fix_prev_par_reg : s_op_nt_par;
+  wire [WW-1:0] mul_b = fix_on ? fix_word : s_op_b;
+  wire mul_b_par = fix_on ? fix_par : s_op_b_par;
+  wire [WW-1:0] mul_nt = fix_sel_n ? s_op_nt : fix_prev_reg;
+  wire mul_nt_par = fix_sel_n ? s_op_nt_par : fix_prev_par_reg;
   wire [WW-1:0] mul_q = q_reg & {WW{q_gate}};
 
   // Partial-product rows; a row's parity is its select bit times the operand parity

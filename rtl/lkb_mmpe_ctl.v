@@ -231,7 +231,7 @@ module lkb_mmpe_ctl (
   assign fix_on          = fix_on_reg;
   assign fix_f           = fix_f_reg;
 
-  // A complemented copy of fix_on for the first multiplier's operand select. It halves the
+  // A complemented copy of fix_on for the second multiplier's operand select. It halves the
   // fanout of fix_on on the worst path, and being complemented it is not merged back into fix_on.
   assign fix_sel_n       = fix_sel_n_reg;
 
