@@ -28,7 +28,7 @@ module lkb_seq_len #(
   // Operations of each program that do not depend on a loop count
   localparam [15:0] OPS_MONTMUL = 16'd10;
   localparam [15:0] OPS_MODEXP = 16'd49;
-  localparam [15:0] OPS_CRT = 16'd158;
+  localparam [15:0] OPS_CRT = 16'd164;
   localparam [`LKB_BITS_W-1:0] MAX_BITS = 32 * MAX_WORDS;
 
   localparam BW = `LKB_BITS_W;
@@ -166,7 +166,7 @@ module lkb_seq_len #(
       case (op_reg)
         `LKB_JOB_MONTMUL: expc_reg <= OPS_MONTMUL;
         `LKB_JOB_MODEXP: expc_reg <= OPS_MODEXP + {7'd0, dn_b} + win_ops_e;
-        default: expc_reg <= OPS_CRT + {6'd0, dp_b, 1'b0} + {7'd0, dn_b} + win_ops_d + win_ops_e;
+        default: expc_reg <= OPS_CRT + {6'd0, dp_b, 1'b0} + win_ops_d + win_ops_e;
       endcase
     end
   end
