@@ -30,7 +30,12 @@ rtl/lkb_secded_dec.v
 rtl/lkb_secded_enc.v
 rtl/lkb_seq.v
 rtl/lkb_seq_desc.v
+rtl/lkb_seq_exp.v
+rtl/lkb_seq_hold.v
 rtl/lkb_seq_len.v
+rtl/lkb_seq_step.v
+rtl/lkb_seq_twin.v
 rtl/lkb_seq_ucode.v
+rtl/lkb_seq_win.v
 rtl/lkb_sweep.v
 rtl/lkb_top.v

@@ -1,4 +1,4 @@
-// Job lengths of lkb_seq, kept twice, with the validity check and the expected operation count
+// Job lengths of lkb_seq, held under SECDED, with the validity check and the expected operation count
 
 `include "lkb_defs.vh"
 
@@ -22,7 +22,8 @@ module lkb_seq_len #(
     output wire [            8:0] dn,
     output wire [            8:0] dp,
     output wire [           15:0] expected_ops,
-    output wire                   mismatch
+    output wire                   corrected,
+    output wire                   uncorrectable
 );
 
   // Operations of each program that do not depend on a loop count
@@ -35,6 +36,7 @@ module lkb_seq_len #(
   localparam LW = `LKB_LEN_W;
   localparam NWW = 11;
   localparam DW = 9;
+  localparam NUM_WORDS = 5;
 
   // Descriptor fields
   wire [`LKB_JOBOP_W-1:0] d_op = job_desc[`LKB_JOB_OPC];
@@ -44,58 +46,6 @@ module lkb_seq_len #(
   wire [BW-1:0] d_ebits = job_desc[`LKB_JOB_EBITS];
   wire [BW-1:0] d_dbits = job_desc[`LKB_JOB_DBITS];
 
-  reg [1:0] step_reg;
-  reg [`LKB_JOBOP_W-1:0] op_reg;
-  reg valid_reg;
-
-  // First copy
-  reg [BW-1:0] nbits_reg;
-  reg [BW-1:0] pbits_reg;
-  reg [BW-1:0] ebits_reg;
-  reg [BW-1:0] dbits_reg;
-  reg [LW-1:0] s_reg;
-  reg [LW-1:0] sp_reg;
-  reg [NWW-1:0] nwe_reg;
-  reg [NWW-1:0] nwd_reg;
-  reg [DW-1:0] dn_reg;
-  reg [DW-1:0] dp_reg;
-
-  // Second copy, held inverted so that synthesis cannot merge it with the first,
-  // and which alone feeds the operation count
-  reg [BW-1:0] nbits_b_reg;
-  reg [BW-1:0] pbits_b_reg;
-  reg [BW-1:0] ebits_b_reg;
-  reg [BW-1:0] dbits_b_reg;
-  reg [LW-1:0] s_b_reg;
-  reg [LW-1:0] sp_b_reg;
-  reg [NWW-1:0] nwe_b_reg;
-  reg [NWW-1:0] nwd_b_reg;
-  reg [DW-1:0] dn_b_reg;
-  reg [DW-1:0] dp_b_reg;
-  reg [15:0] expc_reg;
-
-  // Word and window counts, then the doubling counts 33*s + 83 - bits
-  wire [BW-1:0] s_calc = (nbits_reg + 13'd31) >> 5;
-  wire [BW-1:0] sp_calc = (pbits_reg + 13'd31) >> 5;
-  wire [BW-1:0] nwe_calc = (ebits_reg + 13'd3) >> 2;
-  wire [BW-1:0] nwd_calc = (dbits_reg + 13'd3) >> 2;
-  wire [BW-1:0] s_b_calc = ~((~nbits_b_reg + 13'd31) >> 5);
-  wire [BW-1:0] sp_b_calc = ~((~pbits_b_reg + 13'd31) >> 5);
-  wire [BW-1:0] nwe_b_calc = ~((~ebits_b_reg + 13'd3) >> 2);
-  wire [BW-1:0] nwd_b_calc = ~((~dbits_b_reg + 13'd3) >> 2);
-  wire [BW-1:0] dn_calc = {s_reg, 5'd0} + {5'd0, s_reg} + 13'd83 - nbits_reg;
-  wire [BW-1:0] dp_calc = {sp_reg, 5'd0} + {5'd0, sp_reg} + 13'd83 - pbits_reg;
-  wire [LW-1:0] s_b = ~s_b_reg;
-  wire [LW-1:0] sp_b = ~sp_b_reg;
-  wire [NWW-1:0] nwe_b = ~nwe_b_reg;
-  wire [NWW-1:0] nwd_b = ~nwd_b_reg;
-  wire [DW-1:0] dn_b = ~dn_b_reg;
-  wire [DW-1:0] dp_b = ~dp_b_reg;
-  wire [BW-1:0] dn_b_calc = ~({s_b, 5'd0} +{5'd0, s_b} + 13'd83 + nbits_b_reg + 13'd1);
-  wire [BW-1:0] dp_b_calc = ~({sp_b, 5'd0} +{5'd0, sp_b} + 13'd83 + pbits_b_reg + 13'd1);
-  wire [15:0] win_ops_e = {3'd0, nwe_b, 2'd0} + {5'd0, nwe_b};
-  wire [15:0] win_ops_d = {2'd0, nwd_b, 3'd0} + {4'd0, nwd_b, 1'b0};
-
   // Checks that need only the descriptor
   wire op_ok = (d_op == `LKB_JOB_MONTMUL) || (d_op == `LKB_JOB_MODEXP) ||
       (d_op == `LKB_JOB_RSA_CRT);
@@ -103,91 +53,122 @@ module lkb_seq_len #(
   wire crt_ok = (d_pbits == d_qbits) && (d_pbits >= 13'd2) && (d_nbits <= d_pbits + d_qbits) &&
       (d_nbits + 1'b1 >= d_pbits + d_qbits) && (d_dbits >= 13'd1) &&
       (d_dbits <= d_pbits + 13'd64) && (d_ebits >= 13'd2) && (d_ebits <= 13'd64);
+  wire desc_ok = op_ok && n_ok && ((d_op != `LKB_JOB_RSA_CRT) || crt_ok);
 
+  // The counts are worked out over three cycles after the load, each step from the
+  // corrected words of the step before
+  reg [1:0] step_reg;
   always @(posedge clk) begin
-    if (!rst_n) begin
-      step_reg    <= 2'd3;
-      op_reg      <= {`LKB_JOBOP_W{1'b0}};
-      valid_reg   <= 1'b0;
-      nbits_reg   <= {BW{1'b0}};
-      pbits_reg   <= {BW{1'b0}};
-      ebits_reg   <= {BW{1'b0}};
-      dbits_reg   <= {BW{1'b0}};
-      s_reg       <= {LW{1'b0}};
-      sp_reg      <= {LW{1'b0}};
-      nwe_reg     <= {NWW{1'b0}};
-      nwd_reg     <= {NWW{1'b0}};
-      dn_reg      <= {DW{1'b0}};
-      dp_reg      <= {DW{1'b0}};
-      nbits_b_reg <= {BW{1'b1}};
-      pbits_b_reg <= {BW{1'b1}};
-      ebits_b_reg <= {BW{1'b1}};
-      dbits_b_reg <= {BW{1'b1}};
-      s_b_reg     <= {LW{1'b1}};
-      sp_b_reg    <= {LW{1'b1}};
-      nwe_b_reg   <= {NWW{1'b1}};
-      nwd_b_reg   <= {NWW{1'b1}};
-      dn_b_reg    <= {DW{1'b1}};
-      dp_b_reg    <= {DW{1'b1}};
-      expc_reg    <= 16'd0;
-    end else if (load) begin
-      step_reg    <= 2'd0;
-      op_reg      <= d_op;
-      valid_reg   <= op_ok && n_ok && ((d_op != `LKB_JOB_RSA_CRT) || crt_ok);
-      nbits_reg   <= d_nbits;
-      pbits_reg   <= d_pbits;
-      ebits_reg   <= d_ebits;
-      dbits_reg   <= d_dbits;
-      nbits_b_reg <= ~d_nbits;
-      pbits_b_reg <= ~d_pbits;
-      ebits_b_reg <= ~d_ebits;
-      dbits_b_reg <= ~d_dbits;
-    end else if (step_reg == 2'd0) begin
-      step_reg  <= 2'd1;
-      s_reg     <= s_calc[LW-1:0];
-      sp_reg    <= sp_calc[LW-1:0];
-      nwe_reg   <= nwe_calc[NWW-1:0];
-      nwd_reg   <= nwd_calc[NWW-1:0];
-      s_b_reg   <= s_b_calc[LW-1:0];
-      sp_b_reg  <= sp_b_calc[LW-1:0];
-      nwe_b_reg <= nwe_b_calc[NWW-1:0];
-      nwd_b_reg <= nwd_b_calc[NWW-1:0];
-    end else if (step_reg == 2'd1) begin
-      step_reg <= 2'd2;
-      dn_reg   <= dn_calc[DW-1:0];
-      dp_reg   <= dp_calc[DW-1:0];
-      dn_b_reg <= dn_b_calc[DW-1:0];
-      dp_b_reg <= dp_b_calc[DW-1:0];
-      if ((op_reg == `LKB_JOB_MODEXP) &&
-          ((ebits_reg == 13'd0) || (ebits_reg > {s_reg, 5'd0} + 13'd64)))
-        valid_reg <= 1'b0;
-    end else if (step_reg == 2'd2) begin
-      step_reg <= 2'd3;
-      case (op_reg)
-        `LKB_JOB_MONTMUL: expc_reg <= OPS_MONTMUL;
-        `LKB_JOB_MODEXP: expc_reg <= OPS_MODEXP + {7'd0, dn_b} + win_ops_e;
-        default: expc_reg <= OPS_CRT + {6'd0, dp_b, 1'b0} + win_ops_d + win_ops_e;
-      endcase
-    end
+    if (!rst_n) step_reg <= 2'd3;
+    else if (load) step_reg <= 2'd0;
+    else if (step_reg != 2'd3) step_reg <= step_reg + 1'b1;
   end
 
+  // Held words
+  wire [`LKB_JOBOP_W-1:0] op;
+  wire desc_ok_held;
+  wire [LW-1:0] s_held;
+  wire [LW-1:0] sp_held;
+  wire [NWW-1:0] nwe_held;
+  wire [NWW-1:0] nwd_held;
+  wire [DW-1:0] dn_held;
+  wire [DW-1:0] dp_held;
+  wire valid_held;
+  wire [15:0] expc_held;
+  wire [NUM_WORDS-1:0] word_corrected;
+  wire [NUM_WORDS-1:0] word_bad;
+
+  // Word and window counts, then the doubling counts 33*s + 83 - bits
+  wire [BW-1:0] s_calc = (nbits + 13'd31) >> 5;
+  wire [BW-1:0] sp_calc = (pbits + 13'd31) >> 5;
+  wire [BW-1:0] nwe_calc = (ebits + 13'd3) >> 2;
+  wire [BW-1:0] nwd_calc = (dbits + 13'd3) >> 2;
+  wire [BW-1:0] dn_calc = {s_held, 5'd0} + {5'd0, s_held} + 13'd83 - nbits;
+  wire [BW-1:0] dp_calc = {sp_held, 5'd0} + {5'd0, sp_held} + 13'd83 - pbits;
+  wire [15:0] win_ops_e = {3'd0, nwe_held, 2'd0} + {5'd0, nwe_held};
+  wire [15:0] win_ops_d = {2'd0, nwd_held, 3'd0} + {4'd0, nwd_held, 1'b0};
+  wire exp_ok = (op != `LKB_JOB_MODEXP) || ((ebits != 13'd0) && (ebits <= {s_held, 5'd0} + 13'd64));
+  reg [15:0] expc_calc;
+
+  always @* begin
+    case (op)
+      `LKB_JOB_MONTMUL: expc_calc = OPS_MONTMUL;
+      `LKB_JOB_MODEXP: expc_calc = OPS_MODEXP + {7'd0, dn_held} + win_ops_e;
+      default: expc_calc = OPS_CRT + {6'd0, dp_held, 1'b0} + win_ops_d + win_ops_e;
+    endcase
+  end
+
+  lkb_seq_hold #(
+      .WIDTH(30)
+  ) u_hold_np (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (load),
+      .load_data    ({d_op, d_nbits, d_pbits}),
+      .data         ({op, nbits, pbits}),
+      .corrected    (word_corrected[0]),
+      .uncorrectable(word_bad[0])
+  );
+
+  lkb_seq_hold #(
+      .WIDTH(27)
+  ) u_hold_ed (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (load),
+      .load_data    ({desc_ok, d_ebits, d_dbits}),
+      .data         ({desc_ok_held, ebits, dbits}),
+      .corrected    (word_corrected[1]),
+      .uncorrectable(word_bad[1])
+  );
+
+  lkb_seq_hold #(
+      .WIDTH(27)
+  ) u_hold_words (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (step_reg == 2'd0),
+      .load_data    ({s_calc[LW-1:0], sp_calc[LW-1:0], nwe_calc[NWW-1:0]}),
+      .data         ({s_held, sp_held, nwe_held}),
+      .corrected    (word_corrected[2]),
+      .uncorrectable(word_bad[2])
+  );
+
+  lkb_seq_hold #(
+      .WIDTH(29)
+  ) u_hold_loops (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (step_reg == 2'd1),
+      .load_data    ({nwd_calc[NWW-1:0], dn_calc[DW-1:0], dp_calc[DW-1:0]}),
+      .data         ({nwd_held, dn_held, dp_held}),
+      .corrected    (word_corrected[3]),
+      .uncorrectable(word_bad[3])
+  );
+
+  lkb_seq_hold #(
+      .WIDTH(17)
+  ) u_hold_ops (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (step_reg == 2'd2),
+      .load_data    ({desc_ok_held && exp_ok, expc_calc}),
+      .data         ({valid_held, expc_held}),
+      .corrected    (word_corrected[4]),
+      .uncorrectable(word_bad[4])
+  );
+
   assign ready = (step_reg == 2'd3) && !load;
-  assign valid = valid_reg;
-  assign nbits = nbits_reg;
-  assign pbits = pbits_reg;
-  assign ebits = ebits_reg;
-  assign dbits = dbits_reg;
-  assign s = s_reg;
-  assign sp = sp_reg;
-  assign nwe = nwe_reg;
-  assign nwd = nwd_reg;
-  assign dn = dn_reg;
-  assign dp = dp_reg;
-  assign expected_ops = expc_reg;
-  assign mismatch = (nbits_reg != ~nbits_b_reg) || (pbits_reg != ~pbits_b_reg) ||
-      (ebits_reg != ~ebits_b_reg) || (dbits_reg != ~dbits_b_reg) || (s_reg != s_b) ||
-      (sp_reg != sp_b) || (nwe_reg != nwe_b) || (nwd_reg != nwd_b) || (dn_reg != dn_b) ||
-      (dp_reg != dp_b);
+  assign valid = valid_held;
+  assign s = s_held;
+  assign sp = sp_held;
+  assign nwe = nwe_held;
+  assign nwd = nwd_held;
+  assign dn = dn_held;
+  assign dp = dp_held;
+  assign expected_ops = expc_held;
+  assign corrected = |word_corrected;
+  assign uncorrectable = |word_bad;
 
   // The sums are as wide as the descriptor fields, and only their low bits are
   // counts. The job identity fields are held by lkb_seq.
@@ -198,16 +179,10 @@ module lkb_seq_len #(
     job_desc[`LKB_JOB_KSLOT],
     s_calc[BW-1:LW],
     sp_calc[BW-1:LW],
-    s_b_calc[BW-1:LW],
-    sp_b_calc[BW-1:LW],
     nwe_calc[BW-1:NWW],
     nwd_calc[BW-1:NWW],
-    nwe_b_calc[BW-1:NWW],
-    nwd_b_calc[BW-1:NWW],
     dn_calc[BW-1:DW],
-    dp_calc[BW-1:DW],
-    dn_b_calc[BW-1:DW],
-    dp_b_calc[BW-1:DW]
+    dp_calc[BW-1:DW]
   };
 
 endmodule

@@ -79,9 +79,9 @@ module lkb_fault_inject (
       FI_FADD_A_ROW: return lkb_tb_top.dut.u_fadd.a_row_reg[b];
       FI_FADD_DST: return lkb_tb_top.dut.u_fadd.dst_reg[b];
       FI_FADD_PEND_DST: return lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b];
-      FI_SEQ_EA: return lkb_tb_top.dut.u_seq.ea_reg[target.pe][b];
-      FI_SEQ_TAB: return lkb_tb_top.dut.u_seq.tab_reg[b];
-      FI_SEQ_LEN: return lkb_tb_top.dut.u_seq.u_len.s_reg[b];
+      FI_SEQ_EA: return lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b];
+      FI_SEQ_TAB: return lkb_tb_top.dut.u_seq.u_step.tab_reg[b];
+      FI_SEQ_LEN: return lkb_tb_top.dut.u_seq.u_len.u_hold_words.code_reg[19+b];
       FI_TAG_CODE: return lkb_tb_top.dut.u_resid.u_tags.code_reg[b];
       FI_BANK_WE: return writing_bank() >= 0 && bank_write(writing_bank()) [b];
       FI_BANK_ROW: return writing_bank() >= 0 && bank_row(writing_bank()) [b];
@@ -126,9 +126,9 @@ module lkb_fault_inject (
       FI_FADD_A_ROW: lkb_tb_top.dut.u_fadd.a_row_reg[b] <= value;
       FI_FADD_DST: lkb_tb_top.dut.u_fadd.dst_reg[b] <= value;
       FI_FADD_PEND_DST: lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b] <= value;
-      FI_SEQ_EA: lkb_tb_top.dut.u_seq.ea_reg[target.pe][b] <= value;
-      FI_SEQ_TAB: lkb_tb_top.dut.u_seq.tab_reg[b] <= value;
-      FI_SEQ_LEN: lkb_tb_top.dut.u_seq.u_len.s_reg[b] <= value;
+      FI_SEQ_EA: lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b] <= value;
+      FI_SEQ_TAB: lkb_tb_top.dut.u_seq.u_step.tab_reg[b] <= value;
+      FI_SEQ_LEN: lkb_tb_top.dut.u_seq.u_len.u_hold_words.code_reg[19+b] <= value;
       FI_TAG_CODE: lkb_tb_top.dut.u_resid.u_tags.code_reg[b] <= value;
       FI_BANK_WE, FI_BANK_ROW: poke_bank(target, value);
       default: ;

@@ -54,6 +54,32 @@ module lkb_seq_chk (
   wire [`LKB_BANK_W-1:0] op_bank_d = op_dst[`LKB_OPND_BANK];
   wire is_array = (code == `LKB_OP_MM) || (code == `LKB_OP_PROD) || (code == `LKB_OP_PRODNT);
 
+  // Opcode and chain of the operations in flight, oldest first
+  reg first_mm_reg;
+  reg first_chain_reg;
+  reg second_mm_reg;
+  reg second_chain_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_mm_reg     <= 1'b0;
+      first_chain_reg  <= 1'b0;
+      second_mm_reg    <= 1'b0;
+      second_chain_reg <= 1'b0;
+    end else begin
+      if (op_commit) begin
+        first_mm_reg    <= second_mm_reg;
+        first_chain_reg <= second_chain_reg;
+      end
+      if (op_issue && ((inflight_reg == 2'd0) || op_commit)) begin
+        first_mm_reg    <= (code == `LKB_OP_MM);
+        first_chain_reg <= op_chain;
+      end else if (op_issue) begin
+        second_mm_reg    <= (code == `LKB_OP_MM);
+        second_chain_reg <= op_chain;
+      end
+    end
+  end
+
   // Output region write, read-back and compare, followed in commit order
   wire reads_a = (code != `LKB_OP_CLEAR) && (code != `LKB_OP_POW2);
   wire reads_b = is_array || (code == `LKB_OP_ADD) || (code == `LKB_OP_SUB) ||
@@ -79,9 +105,9 @@ module lkb_seq_chk (
       out_read_reg    <= 1'b0;
       out_checked_reg <= 1'b0;
     end else begin
-      if (op_issue && (inflight_reg == 2'd0)) kind_first_reg <= issue_kind;
+      if (op_commit) kind_first_reg <= kind_second_reg;
+      if (op_issue && ((inflight_reg == 2'd0) || op_commit)) kind_first_reg <= issue_kind;
       else if (op_issue) kind_second_reg <= issue_kind;
-      else if (op_commit) kind_first_reg <= kind_second_reg;
 
       if (job_start) begin
         out_written_reg <= 1'b0;
@@ -134,15 +160,19 @@ module lkb_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n) op_issue |-> inflight_reg < 2'd2);
   a_pair_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_issue && (inflight_reg != 2'd0) |-> (code == `LKB_OP_MM) && op_chain);
+      op_issue && (inflight_reg != 2'd0) && !op_commit |->
+      (code == `LKB_OP_MM) && first_mm_reg && (op_chain != first_chain_reg));
   a_issue_busy :
   assert property (@(posedge clk) disable iff (!rst_n) op_issue |-> busy);
   a_no_nop :
   assert property (@(posedge clk) disable iff (!rst_n) op_issue |-> code != `LKB_OP_NOP);
 
-  // Exponent reads only between operations
+  // Exponent reads never meet an operation on HB
+  wire first_hb = (inflight_reg != 2'd0) && (kind_first_reg[1] || kind_first_reg[0]);
+  wire second_hb = (inflight_reg == 2'd2) && (kind_second_reg[1] || kind_second_reg[0]);
   a_eread_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_req |-> (inflight_reg == 2'd0) && !op_issue);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req |-> !first_hb && !second_hb && !(op_issue && (issue_kind[1] || issue_kind[0])));
 
   // The output is cleared only on a failed ending
   a_clear_not_ok :

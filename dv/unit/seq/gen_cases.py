@@ -10,7 +10,7 @@ import os
 import random
 
 SEED = 20261
-BIG_W = 1024
+BIG_W = 2304
 
 JOB_MONTMUL = 1
 JOB_MODEXP = 2
@@ -157,6 +157,8 @@ def build(rng):
         modexp_case(80, 90, rng, "same_len_modexp_b"),
         crt_case(48, rng, "same_len_crt_a", fixed_len=True),
         crt_case(48, rng, "same_len_crt_b", fixed_len=True),
+        # RSA-1024 with dp and dq blinded by 64 bits: s = 32, s_p = 16
+        crt_case(512, rng, "crt_32w_blind"),
     ]
     return cases
 

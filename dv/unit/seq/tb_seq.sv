@@ -3,9 +3,9 @@
 `timescale 1ns / 1ps
 `include "lkb_defs.vh"
 
-typedef bit [1023:0] big_t;
+typedef bit [2303:0] big_t;
 
-localparam int TB_MAX_WORDS = 8;
+localparam int TB_MAX_WORDS = 32;
 localparam int WATCHDOG_CYCLES = 400000;
 
 interface seq_if;
@@ -102,6 +102,9 @@ class Scenario;
   int expect_status = `LKB_STAT_OK;
   int expect_alarm_src = 0;
   bit expect_no_ops = 0;
+  bit identity_lost = 0;
+  // array-like operation times with the datapath always ready
+  bit timed = 0;
 endclass
 
 // Operand memory: seven banks of 32-bit words
@@ -253,6 +256,8 @@ class SeqEnv;
   int last_commit;
   int late_issues;
   int max_gap;
+  int arr_ready_since;
+  int fadd_ready_since;
   int last_issue;
   int mm_expect_cyc[$];
   bit flag_lt_v;
@@ -289,6 +294,7 @@ class SeqEnv;
   bit offer_job;
   bit retried;
   bit full_ready;
+  bit timed;
 
   function new(virtual seq_if vif);
     this.vif = vif;
@@ -309,7 +315,7 @@ class SeqEnv;
   // Big-number helpers
   function big_t mask_words(big_t v, int len);
     big_t m;
-    if (len >= 32) return v;
+    if (len >= $bits(big_t) / 32) return v;
     m = (big_t'(1) << (32 * len)) - 1;
     return v & m;
   endfunction
@@ -591,6 +597,12 @@ class SeqEnv;
     vif.stop = (cycle >= stop_from && cycle < stop_until);
     vif.arr_ready = full_ready || ($urandom_range(0, 9) < 8);
     vif.fadd_ready = full_ready || ($urandom_range(0, 9) < 8);
+    if (sc.timed) begin
+      // a second MM may start once the last pass of the first has started
+      vif.arr_ready = (q.size() == 0) ||
+          (q.size() == 1 && q[0].d.is_array() && cycle >= q[0].issued_at + 2 * (q[0].d.la + 2));
+      vif.fadd_ready = 1;
+    end
     vif.clr_busy = (cycle < clr_until);
 
     // Read port returns
@@ -621,6 +633,7 @@ class SeqEnv;
         if (q[k].d.writes_d())
           mem.write(q[k].d.d_bank, q[k].d.d_addr, q[k].d.ld, {32{32'hBAD0_BAD0}});
         vif.op_retry = 1;
+        last_commit = -1;
         q.delete();
         retried = 1;
         next_index = committed_index;
@@ -636,6 +649,8 @@ class SeqEnv;
         vif.op_commit = 1;
         vif.commit_chain = cur.chain[0];
         last_commit = cycle;
+        arr_ready_since = 0;
+        fadd_ready_since = 0;
         alarm_streak = 0;
         ops_committed++;
         committed_index = f.index + 1;
@@ -667,6 +682,7 @@ class SeqEnv;
     if (cycle == retry_at_cycle) begin
       vif.op_retry   = 1;
       retry_at_cycle = -1;
+      last_commit    = -1;
     end
     if (cycle == abort_at_cycle) begin
       vif.op_abort   = 1;
@@ -674,6 +690,11 @@ class SeqEnv;
     end
 
     #1;
+
+    if (last_commit >= 0 && cycle > last_commit) begin
+      if (vif.arr_ready) arr_ready_since++;
+      if (vif.fadd_ready) fadd_ready_since++;
+    end
 
     // Issue
     if (vif.op_issue) begin
@@ -683,8 +704,8 @@ class SeqEnv;
       if (q.size() == 1) begin
         OpDesc first = q[0].d;
         pairs++;
-        if (!(first.code == `LKB_OP_MM && first.chain == 0 && d.code == `LKB_OP_MM && d.chain == 1))
-          err("second operation in flight is not the chain 1 MM of a pair");
+        if (!(first.code == `LKB_OP_MM && d.code == `LKB_OP_MM && first.chain != d.chain))
+          err("the two operations in flight are not MMs of both chains");
         if (d.a_slot == first.d_slot || d.b_slot == first.d_slot || d.d_slot == first.d_slot)
           err("the two operations in flight share a slot");
         if (d.d_bank == first.a_bank || d.d_bank == first.b_bank ||
@@ -702,8 +723,15 @@ class SeqEnv;
         schedule.push_back(schedule_entry(d));
       end
       retry_pending = 0;
-      if (last_commit >= 0 && cycle - last_commit > 2) late_issues++;
-      if (last_commit >= 0 && cycle - last_commit > max_gap) max_gap = cycle - last_commit;
+      if (last_commit >= 0) begin
+        // cycles since the commit in which the datapath could have taken this operation
+        int gap = d.is_array() ? arr_ready_since : fadd_ready_since;
+        if (gap > max_gap) max_gap = gap;
+        if (gap > 2) begin
+          late_issues++;
+          err($sformatf("%s issued %0d ready cycles after the previous commit", d.name(), gap));
+        end
+      end
       last_commit = -1;
       last_issue  = cycle;
       check_rules(d);
@@ -716,7 +744,10 @@ class SeqEnv;
       f.eq = flag_eq_v;
       f.neg = flag_neg_v;
       f.issued_at = cycle;
-      f.done_at = cycle + 3 + d.ld + $urandom_range(0, 6);
+      if (!timed) f.done_at = cycle + 3 + d.ld + $urandom_range(0, 6);
+      else if (d.is_array()) f.done_at = cycle + 2 * (d.la + 2) + d.ld + 16;
+      else if (d.code inside {`LKB_OP_CANON, `LKB_OP_MSUB}) f.done_at = cycle + 2 * d.ld + 14;
+      else f.done_at = cycle + d.ld + 11;
       foreach (q[k]) if (q[k].done_at >= f.done_at) f.done_at = q[k].done_at + 1;
       f.decide_at = f.done_at + 3;
       q.push_back(f);
@@ -725,7 +756,11 @@ class SeqEnv;
     // Exponent reads
     if (vif.rd_req) begin
       int row = int'(vif.rd_row);
-      if (q.size() != 0) err("exponent read while an operation is in flight");
+      foreach (q[k])
+        if ((q[k].d.reads_a() && q[k].d.a_bank == `LKB_BANK_HB) ||
+            (q[k].d.reads_b() && q[k].d.b_bank == `LKB_BANK_HB) ||
+            (q[k].d.writes_d() && q[k].d.d_bank == `LKB_BANK_HB))
+          err("exponent read while an operation on HB is in flight");
       if (vif.rd_bank != `LKB_BANK_HB) err("exponent read outside HB");
       if (out_written) err("exponent read after the output was written");
       if (row * 2 < kslot_base + 256 || row * 2 >= kslot_base + 1024)
@@ -832,6 +867,7 @@ class SeqEnv;
     stop_from = -1;
     stop_until = -1;
     clr_seen = 0;
+    timed = sc.timed;
     start = cycle;
 
     vif.job_desc = desc;
@@ -847,7 +883,7 @@ class SeqEnv;
         taken = 1;
         take_cycle = cycle;
         drop_job_valid = 1;
-      end else if (taken && vif.busy) begin
+      end else if (taken && vif.busy && !sc.identity_lost) begin
         if (int'(vif.cur_tag) != tag || int'(vif.ioslot) != ioslot || int'(vif.kslot) != kslot)
           err("job identity not held while busy");
       end
@@ -864,7 +900,7 @@ class SeqEnv;
         done = 1;
         got_status = 32'(vif.cpl_status);
         if (!vif.job_end) err("cpl_valid without job_end");
-        if (int'(vif.cpl_tag) != tag) err("completion tag");
+        if (int'(vif.cpl_tag) != tag && !sc.identity_lost) err("completion tag");
         if (int'(vif.cpl_cycles) != cycle - take_cycle)
           err($sformatf("cpl_cycles %0d, take to push %0d", vif.cpl_cycles, cycle - take_cycle));
       end
@@ -885,12 +921,7 @@ class SeqEnv;
     if (sc.expect_status == `LKB_STAT_OK) begin
       if (!slot_open_seen) err("success without slot_open");
       if (got != c.want) err($sformatf("result %h, expected %h", got, c.want));
-      if (late_issues != 0)
-        $display(
-            "  note: %0d issues later than two cycles after a commit (max gap %0d)",
-            late_issues,
-            max_gap
-        );
+      $display("  issue gap after a commit: at most %0d ready cycles", max_gap);
     end else begin
       if (slot_open_seen) err("slot opened on a failed job");
       if (sc.expect_status != `LKB_STAT_CANCEL) begin
@@ -984,7 +1015,7 @@ module tb_seq;
         #2;
         $display("T %0t c=%0d st=%b jv=%b jr=%b sw=%b stop=%b pc=%0d iss=%b cpl=%b", $time,
                  env.cycle, dut.state_reg, vif.job_valid, vif.job_ready, vif.sweep_busy, vif.stop,
-                 dut.pc_reg, vif.op_issue, vif.cpl_valid);
+                 dut.u_step.pc_reg, vif.op_issue, vif.cpl_valid);
       end
   end
 
@@ -995,14 +1026,14 @@ module tb_seq;
     opcnt_bumped = dut.opcnt_reg + 16'd1;
     case (kind)
       1: begin
-        force dut.dbl_b_reg = dut.dbl_reg ^ 9'd4;
+        force dut.u_step.u_twin.dbl_b_reg = ~dut.u_step.dbl_reg ^ 9'd4;
         @(negedge clk);
-        release dut.dbl_b_reg;
+        release dut.u_step.u_twin.dbl_b_reg;
       end
       2: begin
-        force dut.dec_b0 = dut.dec_a0 ^ 4'd1;
+        force dut.u_step.dec_b0 = dut.u_step.dec_a0 ^ 4'd1;
         @(negedge clk);
-        release dut.dec_b0;
+        release dut.u_step.dec_b0;
       end
       3: begin
         force dut.state_reg = 7'b0000000;
@@ -1014,12 +1045,56 @@ module tb_seq;
         @(negedge clk);
         release dut.opcnt_reg;
       end
-      5: begin
-        force dut.u_len.sp_b_reg = ~dut.u_len.sp_reg ^ 8'd2;
-        @(negedge clk);
-        release dut.u_len.sp_b_reg;
+      default: begin
+        // 10 to 15: one bit of a held job-state word, 20 to 25: two bits of it
+        if (kind >= 10 && kind < 16) flip_hold(kind - 10, 39'h4);
+        else if (kind >= 20 && kind < 26) flip_hold(kind - 20, 39'h24);
       end
-      default: ;
+    endcase
+  endtask
+
+  // The flipped word stays in the register after the release until the sequencer
+  // writes it back
+  logic [38:0] code_flip;
+
+  task automatic flip_hold(int word, logic [38:0] mask);
+    case (word)
+      0: begin
+        code_flip = dut.u_hold_job.code_reg ^ mask;
+        force dut.u_hold_job.code_reg = code_flip;
+        @(negedge clk);
+        release dut.u_hold_job.code_reg;
+      end
+      1: begin
+        code_flip = dut.u_len.u_hold_np.code_reg ^ mask;
+        force dut.u_len.u_hold_np.code_reg = code_flip;
+        @(negedge clk);
+        release dut.u_len.u_hold_np.code_reg;
+      end
+      2: begin
+        code_flip = dut.u_len.u_hold_ed.code_reg ^ mask;
+        force dut.u_len.u_hold_ed.code_reg = code_flip;
+        @(negedge clk);
+        release dut.u_len.u_hold_ed.code_reg;
+      end
+      3: begin
+        code_flip = dut.u_len.u_hold_words.code_reg ^ mask;
+        force dut.u_len.u_hold_words.code_reg = code_flip;
+        @(negedge clk);
+        release dut.u_len.u_hold_words.code_reg;
+      end
+      4: begin
+        code_flip = dut.u_len.u_hold_loops.code_reg ^ mask;
+        force dut.u_len.u_hold_loops.code_reg = code_flip;
+        @(negedge clk);
+        release dut.u_len.u_hold_loops.code_reg;
+      end
+      default: begin
+        code_flip = dut.u_len.u_hold_ops.code_reg ^ mask;
+        force dut.u_len.u_hold_ops.code_reg = code_flip;
+        @(negedge clk);
+        release dut.u_len.u_hold_ops.code_reg;
+      end
     endcase
   endtask
 
@@ -1061,6 +1136,17 @@ module tb_seq;
     foreach (cases[i]) begin
       env.run_job(cases[i], plain(), tag);
       tag++;
+    end
+
+    // Array-like operation times with the datapath always ready: every issue must
+    // follow its predecessor's commit within two cycles
+    foreach (cases[i]) begin
+      if (cases[i].name inside {"montmul_8w", "modexp_8w", "crt_4w", "crt_32w_blind"}) begin
+        sc = plain();
+        sc.label = "timed";
+        sc.timed = 1;
+        env.run_job(cases[i], sc, tag++);
+      end
     end
 
     // The operation sequence follows the lengths only
@@ -1144,14 +1230,24 @@ module tb_seq;
     sc.expect_alarm_src = `LKB_ASRC_SEQ;
     env.run_job(find("montmul_1w"), sc, tag++);
 
-    // A length copy does not come back on a rollback, so the job must end in a fault
-    sc = plain();
-    sc.label = "upset-len";
-    sc.force_at = 100;
-    sc.force_kind = 5;
-    sc.expect_status = `LKB_STAT_FAULT;
-    sc.expect_alarm_src = `LKB_ASRC_SEQ;
-    env.run_job(find("crt_2w_msg0"), sc, tag++);
+    // Held job state: one flipped bit is corrected and the job ends as usual, two
+    // flipped bits in one word end the job with a fault
+    for (int w = 0; w < 6; w++) begin
+      sc = plain();
+      sc.label = $sformatf("flip1-word%0d", w);
+      sc.force_at = 100 + 37 * w;
+      sc.force_kind = 10 + w;
+      env.run_job(find("crt_2w_msg0"), sc, tag++);
+      sc = plain();
+      sc.label = $sformatf("flip2-word%0d", w);
+      sc.force_at = 100 + 37 * w;
+      sc.force_kind = 20 + w;
+      // the tag, key slot and I/O slot are lost with their word
+      sc.identity_lost = (w == 0);
+      sc.expect_status = `LKB_STAT_FAULT;
+      sc.expect_alarm_src = `LKB_ASRC_SEQ;
+      env.run_job(find("crt_2w_msg0"), sc, tag++);
+    end
 
     // Invalid descriptors
     bad = new("bad_opcode");
