@@ -106,13 +106,14 @@ module lkb_seq #(
   (* fsm_encoding = "none" *) reg [6:0] state_reg;
   reg [6:0] state_next;
 
-  reg [15:0] opcnt_reg;
   reg [15:0] opcnt_next;
+  reg opcnt_load;
 
   // Prepared operation and the operations in flight, oldest first
   reg [`LKB_OP_W-1:0] desc_reg;
   reg [`LKB_OP_W-1:0] desc_next;
   reg [1:0] inflight_reg;
+  reg [1:0] inflight_b_reg;
   reg [1:0] fl_chain_reg;
   reg [1:0] fl_mm_reg;
   reg [1:0] fl_veri_reg;
@@ -214,6 +215,23 @@ module lkb_seq #(
       .uncorrectable(len_bad)
   );
 
+  // Count of committed operations
+  wire [15:0] opcnt;
+  wire opcnt_corrected;
+  wire opcnt_bad;
+
+  lkb_seq_hold #(
+      .WIDTH(16)
+  ) u_hold_opcnt (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (opcnt_load),
+      .load_data    (opcnt_next),
+      .data         (opcnt),
+      .corrected    (opcnt_corrected),
+      .uncorrectable(opcnt_bad)
+  );
+
   // Step engine
   wire [`LKB_OP_W-1:0] step_desc;
   wire step_op;
@@ -291,8 +309,9 @@ module lkb_seq #(
       (state_reg == S_CLEAR) || (state_reg == S_CLRW) || (state_reg == S_OPEN) ||
       (state_reg == S_DONE);
   wire running = (state_reg == S_PREP) || (state_reg == S_ISSUE) || (state_reg == S_EREAD);
-  wire check_fail = !state_ok || (running && (count_bad || ucode_bad || len_bad || job_bad ||
-      win_bad));
+  wire flight_bad = (inflight_reg != ~inflight_b_reg) || (inflight_reg == 2'd3);
+  wire check_fail = !state_ok || (running && (count_bad || flight_bad || ucode_bad || len_bad ||
+      job_bad || opcnt_bad || win_bad));
 
   // Issue of the prepared operation. An MM may join an MM of the other chain that
   // writes none of its sources.
@@ -313,7 +332,8 @@ module lkb_seq #(
   // Next state
   always @* begin
     state_next  = state_reg;
-    opcnt_next  = opcnt_reg;
+    opcnt_next  = opcnt + 1'b1;
+    opcnt_load  = 1'b0;
     desc_next   = desc_reg;
     status_next = status_reg;
     vfail_next  = vfail_reg;
@@ -334,6 +354,7 @@ module lkb_seq #(
       S_CHK: begin
         if (len_ready) begin
           opcnt_next = 16'd0;
+          opcnt_load = 1'b1;
           if (len_valid) begin
             state_next = S_PREP;
           end else begin
@@ -353,7 +374,7 @@ module lkb_seq #(
             state_next = S_ISSUE;
           end
         end else if (step_finish && (inflight_reg == 2'd0)) begin
-          if (opcnt_reg == len_expc) begin
+          if (opcnt == len_expc) begin
             state_next = S_OPEN;
           end else begin
             al_fire = 1'b1;
@@ -395,7 +416,7 @@ module lkb_seq #(
 
     // Commit of the oldest operation in flight
     if (commit_go) begin
-      opcnt_next = opcnt_reg + 1'b1;
+      opcnt_load = 1'b1;
       if (commit_chain != fl_chain_reg[0]) begin
         al_fire = 1'b1;
         al_why  = AR_CHAIN;
@@ -428,13 +449,13 @@ module lkb_seq #(
     if (!state_ok) begin
       al_fire = 1'b1;
       al_why  = AR_STATE;
-    end else if (running && count_bad) begin
+    end else if (running && (count_bad || flight_bad)) begin
       al_fire = 1'b1;
       al_why  = AR_COUNT;
     end else if (running && ucode_bad) begin
       al_fire = 1'b1;
       al_why  = AR_UCODE;
-    end else if (running && (len_bad || job_bad)) begin
+    end else if (running && (len_bad || job_bad || opcnt_bad)) begin
       al_fire = 1'b1;
       al_why  = AR_LEN;
     end else if (running && win_bad) begin
@@ -456,39 +477,41 @@ module lkb_seq #(
   // Registers
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg    <= S_IDLE;
-      opcnt_reg    <= 16'd0;
-      desc_reg     <= {`LKB_OP_W{1'b0}};
-      inflight_reg <= 2'd0;
-      fl_chain_reg <= 2'd0;
-      fl_mm_reg    <= 2'd0;
-      fl_veri_reg  <= 2'd0;
-      fl_hb_reg    <= 2'd0;
-      fl_dst0_reg  <= 6'd0;
-      fl_dst1_reg  <= 6'd0;
-      cyc_reg      <= {`LKB_CYC_W{1'b0}};
-      mc0_reg      <= {`LKB_CYC_W{1'b0}};
-      mc1_reg      <= {`LKB_CYC_W{1'b0}};
-      mcv_reg      <= 1'b0;
-      mcy_reg      <= {`LKB_CYC_W{1'b0}};
-      status_reg   <= `LKB_STAT_OK;
-      vfail_reg    <= 1'b0;
-      eq_reg       <= 1'b0;
-      clr_seen_reg <= 1'b0;
-      al_valid_reg <= 1'b0;
-      al_reg       <= {`LKB_ALARM_W{1'b0}};
+      state_reg      <= S_IDLE;
+      desc_reg       <= {`LKB_OP_W{1'b0}};
+      inflight_reg   <= 2'd0;
+      inflight_b_reg <= 2'd3;
+      fl_chain_reg   <= 2'd0;
+      fl_mm_reg      <= 2'd0;
+      fl_veri_reg    <= 2'd0;
+      fl_hb_reg      <= 2'd0;
+      fl_dst0_reg    <= 6'd0;
+      fl_dst1_reg    <= 6'd0;
+      cyc_reg        <= {`LKB_CYC_W{1'b0}};
+      mc0_reg        <= {`LKB_CYC_W{1'b0}};
+      mc1_reg        <= {`LKB_CYC_W{1'b0}};
+      mcv_reg        <= 1'b0;
+      mcy_reg        <= {`LKB_CYC_W{1'b0}};
+      status_reg     <= `LKB_STAT_OK;
+      vfail_reg      <= 1'b0;
+      eq_reg         <= 1'b0;
+      clr_seen_reg   <= 1'b0;
+      al_valid_reg   <= 1'b0;
+      al_reg         <= {`LKB_ALARM_W{1'b0}};
     end else begin
       state_reg  <= state_next;
-      opcnt_reg  <= opcnt_next;
       desc_reg   <= desc_next;
       status_reg <= status_next;
       vfail_reg  <= vfail_next;
 
       // Operations in flight: the oldest leaves on a commit, a new one goes behind
+      // The count is kept a second time, inverted
       if (rollback || !running) begin
-        inflight_reg <= 2'd0;
+        inflight_reg   <= 2'd0;
+        inflight_b_reg <= 2'd3;
       end else begin
-        inflight_reg <= inflight_reg - {1'b0, commit_go} + {1'b0, issue_go};
+        inflight_reg   <= inflight_reg - {1'b0, commit_go} + {1'b0, issue_go};
+        inflight_b_reg <= inflight_b_reg + {1'b0, commit_go} - {1'b0, issue_go};
         if (commit_go) begin
           fl_chain_reg[0] <= fl_chain_reg[1];
           fl_mm_reg[0]    <= fl_mm_reg[1];
@@ -579,6 +602,7 @@ module lkb_seq #(
     flag_neg,
     job_corrected,
     len_corrected,
+    opcnt_corrected,
     nxt_d[`LKB_OPND_W-1:`LKB_SLOT_W],
     nxt_a[`LKB_OPND_W-1:`LKB_SLOT_W],
     nxt_b[`LKB_OPND_W-1:`LKB_SLOT_W]

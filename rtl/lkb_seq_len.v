@@ -57,7 +57,7 @@ module lkb_seq_len #(
 
   // The counts are worked out over three cycles after the load, each step from the
   // corrected words of the step before
-  reg [1:0] step_reg;
+  (* fsm_encoding = "none" *) reg [1:0] step_reg;
   always @(posedge clk) begin
     if (!rst_n) step_reg <= 2'd3;
     else if (load) step_reg <= 2'd0;

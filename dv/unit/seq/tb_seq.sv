@@ -1020,10 +1020,10 @@ module tb_seq;
   end
 
   // Single-cycle upsets of sequencer state
-  logic [15:0] opcnt_bumped;
+  logic [1:0] inflight_flipped;
 
   task automatic inject(int kind);
-    opcnt_bumped = dut.opcnt_reg + 16'd1;
+    inflight_flipped = dut.inflight_reg ^ 2'd1;
     case (kind)
       1: begin
         force dut.u_step.u_twin.dbl_b_reg = ~dut.u_step.dbl_reg ^ 9'd4;
@@ -1041,14 +1041,14 @@ module tb_seq;
         release dut.state_reg;
       end
       4: begin
-        force dut.opcnt_reg = opcnt_bumped;
+        force dut.inflight_reg = inflight_flipped;
         @(negedge clk);
-        release dut.opcnt_reg;
+        release dut.inflight_reg;
       end
       default: begin
         // 10 to 15: one bit of a held job-state word, 20 to 25: two bits of it
-        if (kind >= 10 && kind < 16) flip_hold(kind - 10, 39'h4);
-        else if (kind >= 20 && kind < 26) flip_hold(kind - 20, 39'h24);
+        if (kind >= 10 && kind < 17) flip_hold(kind - 10, 39'h4);
+        else if (kind >= 20 && kind < 27) flip_hold(kind - 20, 39'h24);
       end
     endcase
   endtask
@@ -1089,11 +1089,17 @@ module tb_seq;
         @(negedge clk);
         release dut.u_len.u_hold_loops.code_reg;
       end
-      default: begin
+      5: begin
         code_flip = dut.u_len.u_hold_ops.code_reg ^ mask;
         force dut.u_len.u_hold_ops.code_reg = code_flip;
         @(negedge clk);
         release dut.u_len.u_hold_ops.code_reg;
+      end
+      default: begin
+        code_flip = dut.u_hold_opcnt.code_reg ^ mask;
+        force dut.u_hold_opcnt.code_reg = code_flip;
+        @(negedge clk);
+        release dut.u_hold_opcnt.code_reg;
       end
     endcase
   endtask
@@ -1221,18 +1227,18 @@ module tb_seq;
     sc.expect_alarm_src = `LKB_ASRC_SEQ;
     env.run_job(find("montmul_4w"), sc, tag++);
 
-    // A miscounted operation is saved in the checkpoint, so no retry can release
+    // A flipped count of operations in flight is caught by its inverted copy, and the
+    // rollback clears it
     sc = plain();
-    sc.label = "upset-opcnt";
-    sc.force_at = 7;
+    sc.label = "upset-inflight";
+    sc.force_at = 300;
     sc.force_kind = 4;
-    sc.expect_status = `LKB_STAT_FAULT;
     sc.expect_alarm_src = `LKB_ASRC_SEQ;
-    env.run_job(find("montmul_1w"), sc, tag++);
+    env.run_job(find("crt_2w_msg1"), sc, tag++);
 
     // Held job state: one flipped bit is corrected and the job ends as usual, two
     // flipped bits in one word end the job with a fault
-    for (int w = 0; w < 6; w++) begin
+    for (int w = 0; w < 7; w++) begin
       sc = plain();
       sc.label = $sformatf("flip1-word%0d", w);
       sc.force_at = 100 + 37 * w;
