@@ -451,29 +451,97 @@ MODEXP      Setup, to-Montgomery of the base, 16-entry table (table[0] = R mod
             N), then for every 4-bit window four squarings and one multiplication
             by the table entry, from-Montgomery, CANON into a working slot,
             release.
-RSA_CRT     Setup for p and q, m mod p and m mod q, both exponentiations in
-            lockstep, m_q reduced mod p by one CANON, Garner h = qinv·(m_p - m_q)
-            mod p, S = m_q + q·h, verification S^e mod N == m mod N with S read
-            back from the output slot, release.
+RSA_CRT     Setup for p and q, N' and Ñ of N, R^2 mod N from the p and q
+            constants, m mod p and m mod q, both exponentiations in lockstep,
+            m_q reduced mod p by one CANON, Garner h = qinv·(m_p - m_q) mod p,
+            S = m_q + q·h, verification S^e mod N == m mod N with S read back
+            from the output slot, release.
 ==========  ===================================================================
 
-Setup per context computes N' with NINV, Ñ with PRODNT (whose check of the low
-two words also checks N'), and R mod N and R^2 mod N from 2^(bitlen-1) by DBL
-steps, NORM and a chain of MM squarings. The sequence of operations depends
-only on the public lengths: every window multiplies, even by table[0], and the
-shorter of dp and dq is padded to the longer's window count. Exponent words are
-read twice into separate registers that feed the two window decoders.
+The program of each job is a table of steps in ``lkb_seq_ucode``. A step is
+either an operation template (opcode, context, chain, operands and lengths by
+code) or a control step (call, return, window start, end of program).
+``lkb_seq_desc`` turns a template into a descriptor, and ``lkb_seq_len`` holds
+the lengths and the expected operation count.
 
-The R^2 slots (58, 60 and 62) hold R^2·2^(-32) mod N of their context, which
-brings an s-word value into Montgomery form with one MM. The entry-0 slots of
-the window tables (16 and 32) hold the constant 1, and table entry 0 is read
-from the context's R slot. The SEQ alarm's detail field gives the reason in
-bits 15:12 (1 counter, 2 length copy, 3 window decode, 4 state code, 5
-operation count, 6 checkpoint parity, 7 commit chain) and the program step in
-bits 6:0.
+Setup
+~~~~~
 
-Release: the result is written into the job's output slot first. For RSA_CRT
-the verification reads S back from that slot. lkb_seq opens the slot
+Setup of a context computes N' with NINV, Ñ with PRODNT (whose check of the
+low two words also checks N'), and R mod N and R^2 mod N from 2^(bitlen-1) by
+DBL steps, NORM and a chain of MM squarings. A prime context also gets the
+constant KL = 2^(32(s+s_p)+160) mod p, which brings the s-word message into the
+Montgomery domain of p with one long-A MM.
+
+For RSA_CRT the N context does not repeat the doublings, which cost about
+s+83 DBL steps of s+11 cycles each. Its R^2 slot must hold
+2^(64s+160) mod N. In the p context one MM of KL with itself gives
+2^(64s+32s_p+224) mod p, and one more MM with A = 2^32 removes
+2^(32s_p+64), so two MMs per prime give the value mod p and mod q, exactly and
+for any s and s_p. The two primes run as pairs, and Garner joins the results:
+
+.. code-block:: text
+
+    x_p = CANON_p(MM_p(2^32, MM_p(KL_p, KL_p)))      likewise x_q
+    h   = MM_p(qinv·R_p, MSUB_p(x_p, CANON_p(x_q)))  canonical, then
+    K   = x_q + q·h                                 (PROD, ADD), below N
+
+R mod N then follows from K with POW2 and one MM, as in every setup. qinv·R_p
+is formed once here and used again by the Garner step of the signature. At
+s = 64 this replaces about 150 DBL steps and five 2,048-bit squarings with four
+1,024-bit MMs in pairs, two 1,024-bit MMs and a few vector operations.
+
+The sequence of operations depends only on the public lengths: every window
+multiplies, even by table[0], and the shorter of dp and dq is padded to the
+longer's window count.
+
+Issue
+~~~~~
+
+``lkb_seq_step`` holds the program counter, the return address, the loop
+counters, the working-slot choice and the window position, and it runs ahead
+of the datapath. When an operation issues, the control of its step is applied
+at once (loop counts, jumps, the working slot it writes), the control steps
+after it are walked, and the next descriptor is built while the operation is
+in flight. lkb_seq then issues the next operation in the first cycle after the
+commit of its predecessor in which the datapath is ready, so the gap is one
+cycle, and never more than the two that the budget allows.
+
+An MM may also join an MM of the other chain that is in flight, in either
+order, when ``arr_ready`` allows it and the one in flight writes neither of its
+sources. In the lockstep exponentiation this lets the p chain's next MM start
+as soon as its own previous MM commits, while the q chain's MM is still
+running. Vector operations and PROD issue only with nothing in flight.
+
+Exponent rows
+~~~~~~~~~~~~~
+
+A window decoder (``lkb_seq_win``) takes its 4-bit digit from a 64-bit row of
+the exponent. There are two decoders, each with its own copy of the rows, read
+separately over SEQ_E, and each indexed by its own window counter. The rows
+are read by ``lkb_seq_exp`` in the background: the first row when the window
+loop starts, and each further row as the loop crosses into it, while the
+squarings of the new window run. A read goes out only while no operation that
+reads or writes HB is in flight. A window multiplication waits until its row
+is in, which in a fault-free job it always is, so no cycle is spent on reads.
+The row of e for the verification is read at the start of RSA_CRT.
+
+Rollback
+~~~~~~~~
+
+The step state at the issue of the oldest operation in flight is saved with
+parity, and that of the second one while two are in flight. When the oldest
+commits the second becomes the oldest, and when none is left the state ahead
+of the datapath is all committed and becomes the restart point. On
+``op_retry`` lkb_seq restores this state, drops the operations in flight and
+issues again from the oldest. With a window active it first reads the current
+rows again in line.
+
+Release
+~~~~~~~
+
+The result is written into the job's output slot first. For RSA_CRT the
+verification reads S back from that slot. lkb_seq opens the slot
 (``slot_open``) only after the compare succeeds and its count of committed
 operations equals the count that the lengths give. Every other ending clears
 the output slot with the slot-clear writer before the completion is pushed.
@@ -483,11 +551,60 @@ working slot with CMP. Both streams are tag-checked, and a mismatch ends the
 job like a verification mismatch. So every job reads its output slot back
 before the slot opens.
 
-Protection: the loop counters, the job lengths and the window decode are
-duplicated and compared every cycle; state codes are at Hamming distance 3 or
-more; the operation count is checked before release; the state is saved with
-parity at every commit so that a sequencer alarm (``SEQ``, naming the step) can
-roll it back.
+The R^2 slots (58, 60 and 62) hold R^2·2^(-32) mod N of their context, which
+brings an s-word value into Montgomery form with one MM. The entry-0 slots of
+the window tables (16 and 32) hold the constant 1, and table entry 0 is read
+from the context's R slot.
+
+Protection
+~~~~~~~~~~
+
+Job state that is written once per job is held under SECDED in
+``lkb_seq_hold`` words: the tag, key slot, I/O slot and job opcode, the four
+bit lengths, the word and window counts, the doubling counts, the validity
+and the expected operation count. The count of committed operations is held
+the same way and re-encoded at every commit. A single flipped bit is corrected
+on read and the corrected word is written back in the next cycle, so the job
+goes on unchanged. Two flipped bits in one word raise a SEQ alarm in every
+cycle, so the retries fail and the job ends with a fault status.
+
+The step state is checked by copies in other encodings, kept in their own
+instances so that synthesis cannot merge them:
+
+==========================  ======================================================
+Copy                        Check
+==========================  ======================================================
+``lkb_seq_twin``            Program counter, doubling, table and window counters
+                            held inverted and counted the other way, with their own
+                            microcode port addressed by the inverted counter. Both
+                            counters and both microcode words are compared every
+                            cycle.
+``u_win_a``, ``u_win_b``    Two window decoders with their own rows and counters,
+                            compared while a window is active and its rows are in.
+``inflight_b_reg``          The count of operations in flight, held inverted.
+``state_reg``               State codes at Hamming distance 3 or more, kept as
+                            written (``fsm_encoding`` none).
+==========================  ======================================================
+
+The working-slot choice, the subroutine context and the window mode are not
+duplicated. A flip there names a wrong slot or context, which the slot tags
+and residue checks catch, and the rollback restores them from the checkpoint.
+
+The SEQ alarm's detail field gives the reason in bits 15:12 and the program
+step in bits 6:0:
+
+======  ===============================================================
+Reason  Cause
+======  ===============================================================
+1       Counter copies differ, or the count of operations in flight
+2       Two flipped bits in a held word (lengths, identity, operation count)
+3       Window decoders differ
+4       Invalid state code
+5       Operation count at the end of the program
+6       Checkpoint parity on a rollback
+7       Commit chain differs from the oldest operation in flight
+8       Microcode words differ
+======  ===============================================================
 
 Fault manager (lkb_fmgr)
 ------------------------
