@@ -310,15 +310,15 @@ module lkb_seq #(
       (state_reg == S_DONE);
   wire running = (state_reg == S_PREP) || (state_reg == S_ISSUE) || (state_reg == S_EREAD);
   wire flight_bad = (inflight_reg != ~inflight_b_reg) || (inflight_reg == 2'd3);
-  wire check_fail = !state_ok || (running && (count_bad || flight_bad || ucode_bad || len_bad ||
-      job_bad || opcnt_bad || win_bad));
 
   // Issue of the prepared operation. An MM may join an MM of the other chain that
-  // writes none of its sources.
+  // writes none of its sources. The duplicate checks stay off this path: an issue in
+  // the cycle of a sequencer alarm is flushed by the fault manager and issued again
+  // after the rollback.
   wire join_ok = (inflight_reg == 2'd1) && nxt_mm && fl_mm_reg[0] &&
       (nxt_chain != fl_chain_reg[0]) && (nxt_a[`LKB_OPND_SLOT] != fl_dst0_reg) &&
       (nxt_b[`LKB_OPND_SLOT] != fl_dst0_reg);
-  assign issue_go = (state_reg == S_ISSUE) && !stop && !op_retry && !op_abort && !check_fail &&
+  assign issue_go = (state_reg == S_ISSUE) && !stop && !op_retry && !op_abort &&
       (nxt_arr ? arr_ready : fadd_ready) && ((inflight_reg == 2'd0) || join_ok);
   assign commit_go = op_commit && (inflight_reg != 2'd0) && running;
   assign rollback = op_retry && (state_reg != S_IDLE) && (state_reg != S_CHK) &&
