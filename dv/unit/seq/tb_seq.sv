@@ -1138,8 +1138,10 @@ module tb_seq;
     env.mem.clear_all();
     env.reset_dut();
 
-    // Every case, fault free
+    // Every case, fault free. The RSA-1024 case runs only with the timed datapath
+    // below, to keep the run short.
     foreach (cases[i]) begin
+      if (cases[i].name == "crt_32w_blind") continue;
       env.run_job(cases[i], plain(), tag);
       tag++;
     end
