@@ -598,9 +598,10 @@ class SeqEnv;
     vif.arr_ready = full_ready || ($urandom_range(0, 9) < 8);
     vif.fadd_ready = full_ready || ($urandom_range(0, 9) < 8);
     if (sc.timed) begin
-      // a second MM may start once the last pass of the first has started
+      // a second MM may start once the PEs it needs are free, about three cycles per
+      // iteration of the first (107 cycles at s_p = 32)
       vif.arr_ready = (q.size() == 0) ||
-          (q.size() == 1 && q[0].d.is_array() && cycle >= q[0].issued_at + 2 * (q[0].d.la + 2));
+          (q.size() == 1 && q[0].d.is_array() && cycle >= q[0].issued_at + 3 * (q[0].d.la + 2) + 2);
       vif.fadd_ready = 1;
     end
     vif.clr_busy = (cycle < clr_until);
