@@ -504,8 +504,7 @@ module lkb_seq #(
       status_reg <= status_next;
       vfail_reg  <= vfail_next;
 
-      // Operations in flight: the oldest leaves on a commit, a new one goes behind
-      // The count is kept a second time, inverted
+      // Operations in flight, oldest first, with the count kept a second time inverted
       if (rollback || !running) begin
         inflight_reg   <= 2'd0;
         inflight_b_reg <= 2'd3;

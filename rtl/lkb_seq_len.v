@@ -56,7 +56,7 @@ module lkb_seq_len #(
   wire desc_ok = op_ok && n_ok && ((d_op != `LKB_JOB_RSA_CRT) || crt_ok);
 
   // The counts are worked out over three cycles after the load, each step from the
-  // corrected words of the step before
+  // corrected words of the step before.
   (* fsm_encoding = "none" *) reg [1:0] step_reg;
   always @(posedge clk) begin
     if (!rst_n) step_reg <= 2'd3;

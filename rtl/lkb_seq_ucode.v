@@ -138,7 +138,7 @@ module lkb_seq_ucode (
       7'd19: word = {NOP, XQ, H1, NONE, NONE, NONE, LNO, LNO, LNO, KZERO, CALL, 1'b0, SUB_SETUP};
 
       // RSA_CRT: N' and N tilde of N, then R^2/2^32 mod N from the prime constants. The
-      // pair below gives 2^(64s+160) mod p and mod q, and Garner joins them.
+      // two MM pairs give 2^(64s+160) mod p and mod q, and Garner joins them.
       7'd20: word = {COPY, XN, H0, HBMOD, NONE, MDN, LSC, LNO, LSC, KZERO, NEXT, 1'b0, J0};
       7'd21: word = {NINV, XN, H0, HBMOD, NONE, MDNP, LSC, LNO, LTWO, KZERO, NEXT, 1'b0, J0};
       7'd22: word = {PRODNT, XN, H0, MDNP, MDN, 7'd10, LTWO, LSC, LSC, KZERO, NEXT, 1'b0, J0};
