@@ -42,6 +42,9 @@ module lkb_fadd (
     output wire flag_eq,
     output wire flag_neg,
 
+    output wire                  vec_branch,
+    output wire [`LKB_RES_W-1:0] vec_high,
+
     output wire                    alarm_valid,
     output wire [`LKB_ALARM_W-1:0] alarm
 );
@@ -107,11 +110,12 @@ module lkb_fadd (
   assign issue_vector = (issue_opc >= OP_ADD) && (issue_opc <= OP_POW2);
 
   // Phase bit shared by every unit
-  reg phase_reg;
+  reg  phase_reg;
+  wire phase_next = ~phase_reg;
 
   always @(posedge clk) begin
     if (!rst_n) phase_reg <= 1'b0;
-    else phase_reg <= ~phase_reg;
+    else phase_reg <= phase_next;
   end
 
   // Vector operation registers
@@ -153,6 +157,15 @@ module lkb_fadd (
   reg                   setup_peek;
   reg                   setup_write;
   reg                   setup_final;
+  wire                  cfg_load = (state_reg == ST_SETUP);
+  wire [        LW-1:0] cfg_len_a_next = cfg_load ? setup_len_a : cfg_len_a_reg;
+  wire [        LW-1:0] cfg_len_b_next = cfg_load ? setup_len_b : cfg_len_b_reg;
+  wire [        LW-1:0] cfg_len_n_next = cfg_load ? setup_len_n : cfg_len_n_reg;
+  wire [        LW-1:0] cfg_words_next = cfg_load ? setup_words : cfg_words_reg;
+  wire [        LW-1:0] cfg_flag_word_next = cfg_load ? setup_flag_word : cfg_flag_word_reg;
+  wire                  cfg_peek_next = cfg_load ? setup_peek : cfg_peek_reg;
+  wire                  cfg_write_next = cfg_load ? setup_write : cfg_write_reg;
+  wire                  cfg_final_next = cfg_load ? setup_final : cfg_final_reg;
 
   // Results of a first pass and of the sign read
   reg                   sign_reg;
@@ -189,9 +202,12 @@ module lkb_fadd (
   // Pending array results, one per chain
   reg  [           1:0] pend_valid_reg;
   reg  [           1:0] pend_valid_next;
-  reg  [`LKB_OPC_W-1:0] pend_opc_reg                  [0:1];
-  reg  [        LW-1:0] pend_len_d_reg                [0:1];
-  reg  [        OW-1:0] pend_dst_reg                  [0:1];
+  reg  [`LKB_OPC_W-1:0] pend_opc_reg                                                        [0:1];
+  reg  [        LW-1:0] pend_len_d_reg                                                      [0:1];
+  reg  [        OW-1:0] pend_dst_reg                                                        [0:1];
+  reg  [`LKB_OPC_W-1:0] pend_opc_next                                                       [0:1];
+  reg  [        LW-1:0] pend_len_d_next                                                     [0:1];
+  reg  [        OW-1:0] pend_dst_next                                                       [0:1];
   reg  [        LW-1:0] arr_word_reg;
   reg  [        LW-1:0] arr_word_next;
 
@@ -520,6 +536,7 @@ module lkb_fadd (
                                   (arr_word >= arr_skip) &&
                                   (arr_word - arr_skip < pend_len_d_reg[res_chain]);
 
+  wire                    guard_error;
   wire [`LKB_DWORD_W-1:0] ninv_main;
   wire [`LKB_DWORD_W-1:0] ninv_check;
   wire                    ninv_error;
@@ -564,6 +581,10 @@ module lkb_fadd (
       .clash(arr_clash),
       .clash_chain(res_chain),
       .clash_word(arr_word),
+      .guard_error(guard_error),
+      .high_en(vec_mode && cfg_write_reg && (vec_word >= len_d_reg)),
+      .high_clear(state_reg == ST_SETUP),
+      .high_res(vec_high),
       .wr_req(wr_req),
       .wr_bank(wr_bank),
       .wr_row(wr_row),
@@ -682,6 +703,10 @@ module lkb_fadd (
   assign next_step = (state_next == ST_RUN) && (t_next >= WORD_START) &&
                      (t_next < ({1'b0, cfg_words_reg} + WORD_START));
 
+  wire next_a_in = next_word < cfg_len_a_reg;
+  wire next_b_in = next_word < cfg_len_b_reg;
+  wire next_n_in = next_word < cfg_len_n_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       vec_word <= {LW{1'b0}};
@@ -692,13 +717,25 @@ module lkb_fadd (
     end else begin
       vec_word <= next_word;
       vec_step <= next_step;
-      a_in <= next_word < cfg_len_a_reg;
-      b_in <= next_word < cfg_len_b_reg;
-      n_in <= next_word < cfg_len_n_reg;
+      a_in <= next_a_in;
+      b_in <= next_b_in;
+      n_in <= next_n_in;
     end
   end
 
   // Descriptor of the running vector operation
+  wire desc_load = (state_reg == ST_IDLE) && op_issue && issue_vector && !flush;
+  wire [`LKB_OPC_W-1:0] opc_next = desc_load ? issue_opc : opc_reg;
+  wire chain_next = desc_load ? op_desc[`LKB_OP_CHAIN] : chain_reg;
+  wire [`LKB_CTX_W-1:0] ctx_next = desc_load ? op_desc[`LKB_OP_CTX] : ctx_reg;
+  wire [LW-1:0] len_a_next = desc_load ? op_desc[`LKB_OP_LEN_A] : len_a_reg;
+  wire [LW-1:0] len_b_next = desc_load ? op_desc[`LKB_OP_LEN_B] : len_b_reg;
+  wire [LW-1:0] len_n_next = desc_load ? op_desc[`LKB_OP_LEN_N] : len_n_reg;
+  wire [LW-1:0] len_d_next = desc_load ? op_desc[`LKB_OP_LEN_D] : len_d_reg;
+  wire [OW-1:0] src_a_next = desc_load ? op_desc[`LKB_OP_SRC_A] : src_a_reg;
+  wire [OW-1:0] src_b_next = desc_load ? op_desc[`LKB_OP_SRC_B] : src_b_reg;
+  wire [OW-1:0] dst_next = desc_load ? op_desc[`LKB_OP_DST] : dst_reg;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       opc_reg   <= `LKB_OP_NOP;
@@ -711,17 +748,17 @@ module lkb_fadd (
       src_a_reg <= {OW{1'b0}};
       src_b_reg <= {OW{1'b0}};
       dst_reg   <= {OW{1'b0}};
-    end else if ((state_reg == ST_IDLE) && op_issue && issue_vector && !flush) begin
-      opc_reg   <= issue_opc;
-      chain_reg <= op_desc[`LKB_OP_CHAIN];
-      ctx_reg   <= op_desc[`LKB_OP_CTX];
-      len_a_reg <= op_desc[`LKB_OP_LEN_A];
-      len_b_reg <= op_desc[`LKB_OP_LEN_B];
-      len_n_reg <= op_desc[`LKB_OP_LEN_N];
-      len_d_reg <= op_desc[`LKB_OP_LEN_D];
-      src_a_reg <= op_desc[`LKB_OP_SRC_A];
-      src_b_reg <= op_desc[`LKB_OP_SRC_B];
-      dst_reg   <= op_desc[`LKB_OP_DST];
+    end else begin
+      opc_reg   <= opc_next;
+      chain_reg <= chain_next;
+      ctx_reg   <= ctx_next;
+      len_a_reg <= len_a_next;
+      len_b_reg <= len_b_next;
+      len_n_reg <= len_n_next;
+      len_d_reg <= len_d_next;
+      src_a_reg <= src_a_next;
+      src_b_reg <= src_b_next;
+      dst_reg   <= dst_next;
     end
   end
 
@@ -735,15 +772,15 @@ module lkb_fadd (
       cfg_peek_reg <= 1'b0;
       cfg_write_reg <= 1'b0;
       cfg_final_reg <= 1'b0;
-    end else if (state_reg == ST_SETUP) begin
-      cfg_len_a_reg <= setup_len_a;
-      cfg_len_b_reg <= setup_len_b;
-      cfg_len_n_reg <= setup_len_n;
-      cfg_words_reg <= setup_words;
-      cfg_flag_word_reg <= setup_flag_word;
-      cfg_peek_reg <= setup_peek;
-      cfg_write_reg <= setup_write;
-      cfg_final_reg <= setup_final;
+    end else begin
+      cfg_len_a_reg <= cfg_len_a_next;
+      cfg_len_b_reg <= cfg_len_b_next;
+      cfg_len_n_reg <= cfg_len_n_next;
+      cfg_words_reg <= cfg_words_next;
+      cfg_flag_word_reg <= cfg_flag_word_next;
+      cfg_peek_reg <= cfg_peek_next;
+      cfg_write_reg <= cfg_write_next;
+      cfg_final_reg <= cfg_final_next;
     end
   end
 
@@ -786,6 +823,16 @@ module lkb_fadd (
         OP_MSUB:  if (!pass_reg) borrow_next = ~carry_flag_reg;
         default:  ;
       endcase
+    end
+    if (flush) begin
+      sign_next = 1'b0;
+      ge_next = 1'b0;
+      borrow_next = 1'b0;
+      carry_flag_next = 1'b0;
+      eq_acc_next = 1'b0;
+      flag_lt_next = 1'b0;
+      flag_eq_next = 1'b0;
+      flag_neg_next = 1'b0;
     end
   end
 
@@ -839,17 +886,160 @@ module lkb_fadd (
     end
   end
 
-  // Descriptor fields of a pending result need no reset: they are only read
-  // while their valid bit is set.
-  always @(posedge clk) begin
-    if (op_issue && issue_array && !flush) begin
-      pend_opc_reg[op_desc[`LKB_OP_CHAIN]]   <= issue_opc;
-      pend_len_d_reg[op_desc[`LKB_OP_CHAIN]] <= op_desc[`LKB_OP_LEN_D];
-      pend_dst_reg[op_desc[`LKB_OP_CHAIN]]   <= op_desc[`LKB_OP_DST];
+  // Descriptor fields of a pending result
+  wire pend_load = op_issue && issue_array && !flush;
+  integer c;
+
+  always @(*) begin
+    for (c = 0; c < 2; c = c + 1) begin
+      pend_opc_next[c]   = pend_opc_reg[c];
+      pend_len_d_next[c] = pend_len_d_reg[c];
+      pend_dst_next[c]   = pend_dst_reg[c];
+      if (pend_load && (op_desc[`LKB_OP_CHAIN] == c[0])) begin
+        pend_opc_next[c]   = issue_opc;
+        pend_len_d_next[c] = op_desc[`LKB_OP_LEN_D];
+        pend_dst_next[c]   = op_desc[`LKB_OP_DST];
+      end
     end
   end
 
+  always @(posedge clk) begin
+    for (c = 0; c < 2; c = c + 1) begin
+      if (!rst_n) begin
+        pend_opc_reg[c]   <= `LKB_OP_NOP;
+        pend_len_d_reg[c] <= {LW{1'b0}};
+        pend_dst_reg[c]   <= {OW{1'b0}};
+      end else begin
+        pend_opc_reg[c]   <= pend_opc_next[c];
+        pend_len_d_reg[c] <= pend_len_d_next[c];
+        pend_dst_reg[c]   <= pend_dst_next[c];
+      end
+    end
+  end
+
+  // Shared control state under parity, and the flags derived again from the
+  // check lane
+  localparam CTL_W = 3 + 1 + TW + 2 + 7 + LW + 4 + `LKB_OPC_W + 1 + `LKB_CTX_W + 4 * LW + 3 * OW +
+      5 * LW + 3 + 2 * `LKB_OPC_W + 2 * LW + 2 * OW + 2 + LW + 1;
+
+  wire [CTL_W-1:0] ctl_now = {
+    state_reg,
+    pass_reg,
+    t_reg,
+    drain_reg,
+    nstep_reg,
+    vec_word,
+    vec_step,
+    a_in,
+    b_in,
+    n_in,
+    opc_reg,
+    chain_reg,
+    ctx_reg,
+    len_a_reg,
+    len_b_reg,
+    len_n_reg,
+    len_d_reg,
+    src_a_reg,
+    src_b_reg,
+    dst_reg,
+    cfg_len_a_reg,
+    cfg_len_b_reg,
+    cfg_len_n_reg,
+    cfg_words_reg,
+    cfg_flag_word_reg,
+    cfg_peek_reg,
+    cfg_write_reg,
+    cfg_final_reg,
+    pend_opc_reg[1],
+    pend_opc_reg[0],
+    pend_len_d_reg[1],
+    pend_len_d_reg[0],
+    pend_dst_reg[1],
+    pend_dst_reg[0],
+    pend_valid_reg,
+    arr_word_reg,
+    phase_reg
+  };
+
+  wire [CTL_W-1:0] ctl_next = {
+    state_next,
+    pass_next,
+    t_next,
+    drain_next,
+    nstep_next,
+    next_word,
+    next_step,
+    next_a_in,
+    next_b_in,
+    next_n_in,
+    opc_next,
+    chain_next,
+    ctx_next,
+    len_a_next,
+    len_b_next,
+    len_n_next,
+    len_d_next,
+    src_a_next,
+    src_b_next,
+    dst_next,
+    cfg_len_a_next,
+    cfg_len_b_next,
+    cfg_len_n_next,
+    cfg_words_next,
+    cfg_flag_word_next,
+    cfg_peek_next,
+    cfg_write_next,
+    cfg_final_next,
+    pend_opc_next[1],
+    pend_opc_next[0],
+    pend_len_d_next[1],
+    pend_len_d_next[0],
+    pend_dst_next[1],
+    pend_dst_next[0],
+    pend_valid_next,
+    arr_word_next,
+    phase_next
+  };
+
+  lkb_fadd_guard #(
+      .CTL_W(CTL_W)
+  ) u_guard (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .ctl_now(ctl_now),
+      .ctl_next(ctl_next),
+      .setup_first((state_reg == ST_SETUP) && !pass_reg),
+      .step(vec_step),
+      .first(lane_first),
+      .flag_word(vec_word == cfg_flag_word_reg),
+      .pass_end(pass_end),
+      .second_pass(pass_reg),
+      .opc(opc_reg),
+      .sum_check(sum_check),
+      .carry_check(carries_check[W]),
+      .y_top_check(y_top_check),
+      .sign_load(vec_mode && cfg_peek_reg && rd_valid[1]),
+      .sign_bit(len_a_last[0] ? rd_data_b[DW-1] : rd_data_b[W-1]),
+      .flags_main({
+        sign_reg,
+        ge_reg,
+        borrow_reg,
+        carry_flag_reg,
+        eq_acc_reg,
+        flag_lt_reg,
+        flag_eq_reg,
+        flag_neg_reg
+      }),
+      .error(guard_error)
+  );
+
+  // Branch of the writing pass, for the residue prediction
+  assign vec_branch = ((opc_reg == OP_DBL) || (opc_reg == OP_NORM)) ? sign_reg :
+                      (opc_reg == OP_CANON) ? ge_reg : (opc_reg == OP_MSUB) ? borrow_reg : 1'b0;
+
   assign ready = (state_reg == ST_IDLE) && (pend_valid_reg == 2'b00);
-  assign idle  = (state_reg == ST_IDLE) && (pend_valid_reg == 2'b00) && !out_busy;
+  assign idle = (state_reg == ST_IDLE) && (pend_valid_reg == 2'b00) && !out_busy;
 
 endmodule

@@ -46,6 +46,13 @@ module lkb_fadd_out (
     input wire                  clash_chain,
     input wire [`LKB_LEN_W-1:0] clash_word,
 
+    input wire guard_error,
+
+    // Residue of the sum words past len_d and of the final carries
+    input  wire                  high_en,
+    input  wire                  high_clear,
+    output wire [`LKB_RES_W-1:0] high_res,
+
     output wire                    wr_req,
     output wire [ `LKB_BANK_W-1:0] wr_bank,
     output wire [  `LKB_ROW_W-1:0] wr_row,
@@ -85,6 +92,7 @@ module lkb_fadd_out (
   reg [LW-1:0] chk_windex_reg;
   reg          chk_zero_reg;
   reg          chk_final_reg;
+  reg          chk_high_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -103,6 +111,7 @@ module lkb_fadd_out (
       chk_windex_reg <= {LW{1'b0}};
       chk_zero_reg <= 1'b0;
       chk_final_reg <= 1'b0;
+      chk_high_reg <= 1'b0;
     end else begin
       chk_valid_reg <= step;
       chk_arr_reg <= arr_mode;
@@ -119,6 +128,7 @@ module lkb_fadd_out (
       chk_windex_reg <= windex;
       chk_zero_reg <= zero_check;
       chk_final_reg <= final_word;
+      chk_high_reg <= high_en;
     end
   end
 
@@ -238,6 +248,47 @@ module lkb_fadd_out (
   assign done_arr = done_arr_reg;
   assign busy = chk_valid_reg || wr_req_reg || fin_reg || done_reg;
 
+  // High residue: the sum words that are not written and, at the final word,
+  // both carries out of it, folded in one stage and accumulated in the next
+  localparam RSW = `LKB_RES_W;
+
+  wire high_take = chk_valid_reg && !chk_arr_reg;
+  wire [W-1:0] high_word = (high_take && chk_high_reg) ? chk_sum_reg : {W{1'b0}};
+  wire [   1:0] high_carry = (high_take && chk_final_reg) ?
+                             {1'b0, chk_carries_main_reg[W]} + {1'b0, chk_y_top_reg[0]} : 2'd0;
+  wire [RSW-1:0] fold_sum = high_word[RSW-1:0] ^ high_word[W-1:RSW] ^ {{(RSW - 2) {1'b0}}, high_carry};
+  wire [RSW-1:0] fold_major = (high_word[RSW-1:0] & high_word[W-1:RSW]) |
+                             (high_word[RSW-1:0] & {{(RSW - 2) {1'b0}}, high_carry}) |
+                             (high_word[W-1:RSW] & {{(RSW - 2) {1'b0}}, high_carry});
+  wire [RSW-1:0] fold_res;
+  wire [RSW-1:0] high_acc_sum;
+  reg [RSW-1:0] high_fold_reg;
+  reg [RSW-1:0] high_acc_reg;
+
+  lkb_res_add u_high_fold (
+      .a  (fold_sum),
+      .b  ({fold_major[RSW-2:0], fold_major[RSW-1]}),
+      .sum(fold_res)
+  );
+
+  lkb_res_add u_high_acc (
+      .a  (high_acc_reg),
+      .b  (high_fold_reg),
+      .sum(high_acc_sum)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      high_fold_reg <= {RSW{1'b0}};
+      high_acc_reg  <= {RSW{1'b0}};
+    end else begin
+      high_fold_reg <= fold_res;
+      high_acc_reg  <= high_clear ? {RSW{1'b0}} : high_acc_sum;
+    end
+  end
+
+  assign high_res = high_acc_reg;
+
   // Alarm
   reg                    alarm_valid_reg;
   reg [`LKB_ALARM_W-1:0] alarm_reg;
@@ -274,6 +325,9 @@ module lkb_fadd_out (
     end else if (clash) begin
       alarm_valid_next = 1'b1;
       alarm_next = fadd_record(clash_chain, clash_word, pend_dst_slot[clash_chain*SLW+:SLW]);
+    end else if (guard_error) begin
+      alarm_valid_next = 1'b1;
+      alarm_next = fadd_record(vec_chain, word, vec_dst_slot);
     end
   end
 

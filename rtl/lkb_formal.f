@@ -7,6 +7,7 @@ rtl/lkb_axil_slave.v
 rtl/lkb_bank.v
 rtl/lkb_elog.v
 rtl/lkb_fadd.v
+rtl/lkb_fadd_guard.v
 rtl/lkb_fadd_lane.v
 rtl/lkb_fadd_ninv.v
 rtl/lkb_fadd_out.v
@@ -25,6 +26,7 @@ rtl/lkb_res_secded_dec.v
 rtl/lkb_res_secded_enc.v
 rtl/lkb_res_stream.v
 rtl/lkb_res_tags.v
+rtl/lkb_res_vec.v
 rtl/lkb_resid.v
 rtl/lkb_secded_dec.v
 rtl/lkb_secded_enc.v

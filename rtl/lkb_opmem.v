@@ -30,6 +30,11 @@ module lkb_opmem (
     input wire [`LKB_DWORD_W-1:0] wr_data,
     input wire [ `LKB_SIDE_W-1:0] wr_side,
 
+    // Residue of the engine write as encoded
+    output wire                    wr_res_valid,
+    output wire                    wr_res_chain,
+    output wire [2*`LKB_RES_W-1:0] wr_res,
+
     // Host port, HB only
     input  wire                    host_req,
     input  wire                    host_we,
@@ -98,6 +103,7 @@ module lkb_opmem (
   assign clr_busy   = clear_busy;
 
   // Write data encoding
+  wire [ DWORD_W-1:0] write_data = wr_data;
   wire [2*CODE_W-1:0] write_code;
   wire [2*CODE_W-1:0] host_code;
   wire [  CODE_W-1:0] zero_word_code;
@@ -107,7 +113,7 @@ module lkb_opmem (
   generate
     for (word = 0; word < 2; word = word + 1) begin : g_encode
       lkb_secded_enc u_write_enc (
-          .data(wr_data[word*WORD_W+:WORD_W]),
+          .data(write_data[word*WORD_W+:WORD_W]),
           .code(write_code[word*CODE_W+:CODE_W])
       );
 
@@ -125,8 +131,8 @@ module lkb_opmem (
 
   assign zero_code = {2{zero_word_code}};
 
-  // Only the word mask of the write sideband matters here. The other fields
-  // are for lkb_resid, which taps the port itself.
+  // Only the word mask and chain of the write sideband matter here. The other
+  // fields are for lkb_resid, which taps the port itself.
   /* verilator lint_off UNUSEDSIGNAL */
   wire    [SIDE_W-1:0] write_side = wr_side;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -158,6 +164,7 @@ module lkb_opmem (
   wire [        NUM_BANKS-1:0] bank_host;
   wire [        NUM_BANKS-1:0] bank_chain;
   wire [  NUM_BANKS*ROW_W-1:0] bank_row;
+  wire [        NUM_BANKS-1:0] bank_write_taken;
 
   genvar bank;
   generate
@@ -210,7 +217,8 @@ module lkb_opmem (
 
       assign clear_hit = clear_busy && (clear_bank == bank);
       assign write_hit = write_live && (wr_bank == bank);
-      assign host_hit  = (bank == HB) && host_gnt;
+      assign bank_write_taken[bank] = write_hit && !clear_hit;
+      assign host_hit = (bank == HB) && host_gnt;
 
       // Priority: sweep, clear, write, reads, host
       always @(*) begin
@@ -265,6 +273,46 @@ module lkb_opmem (
       );
     end
   endgenerate
+
+  // Residue of the engine write as it goes to the macros. It is taken from the
+  // data field of the codes, after the encoders, and a write that no bank took
+  // counts as zero, so lkb_resid sees the row that was really stored.
+  localparam RES_W = `LKB_RES_W;
+
+  wire [        1:0] taken_mask = write_mask & {2{|bank_write_taken}};
+  wire [  RES_W-1:0] stored_res0;
+  wire [  RES_W-1:0] stored_res1;
+  reg                wr_res_valid_reg;
+  reg                wr_res_chain_reg;
+  reg  [2*RES_W-1:0] wr_res_reg;
+
+  lkb_res_add u_stored_res0 (
+      .a  (write_code[15:0] & {RES_W{taken_mask[0]}}),
+      .b  (write_code[31:16] & {RES_W{taken_mask[0]}}),
+      .sum(stored_res0)
+  );
+
+  lkb_res_add u_stored_res1 (
+      .a  (write_code[CODE_W+15:CODE_W] & {RES_W{taken_mask[1]}}),
+      .b  (write_code[CODE_W+31:CODE_W+16] & {RES_W{taken_mask[1]}}),
+      .sum(stored_res1)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_res_valid_reg <= 1'b0;
+      wr_res_chain_reg <= 1'b0;
+      wr_res_reg       <= {2 * RES_W{1'b0}};
+    end else begin
+      wr_res_valid_reg <= wr_req;
+      wr_res_chain_reg <= write_side[`LKB_SIDE_CHAIN];
+      wr_res_reg       <= {stored_res1, stored_res0};
+    end
+  end
+
+  assign wr_res_valid = wr_res_valid_reg;
+  assign wr_res_chain = wr_res_chain_reg;
+  assign wr_res       = wr_res_reg;
 
   // Port pipeline
   reg     [        NUM_RD-1:0] port_valid_access_reg;

@@ -4,7 +4,9 @@
 
 // The left side is recomputed every cycle from the latest operand residues
 // through a pipeline in which every 16x16 multiply sits between registers. The
-// operands of an array operation end long before its result's last row.
+// operands of an array operation end long before its result's last row. A
+// vector operation is checked against the prediction of lkb_res_vec, and every
+// operation's write stream against the rows that lkb_opmem really encoded.
 module lkb_res_check (
     input wire clk,
     input wire rst_n,
@@ -25,11 +27,20 @@ module lkb_res_check (
     input wire [`LKB_RES_W-1:0] tag_np,
     input wire                  row_valid,
     input wire [`LKB_RES_W-1:0] row_res,
+    input wire                  mem_valid,
+    input wire [`LKB_RES_W-1:0] mem_res,
+    input wire [`LKB_RES_W-1:0] vec_pred,
 
     input  wire                  check,
     output wire                  check_ok,
+    output wire [           3:0] fail_reason,
     output wire [`LKB_RES_W-1:0] write_res
 );
+
+  // Reasons of a failed check
+  localparam [3:0] WHY_PRODUCT = 4'd1;
+  localparam [3:0] WHY_VECTOR = 4'd2;
+  localparam [3:0] WHY_WRITE = 4'd3;
 
   localparam RW = `LKB_RES_W;
 
@@ -40,6 +51,8 @@ module lkb_res_check (
   reg  [        RW-1:0] q_reg;
   reg  [        RW-1:0] qf_reg;
   reg  [        RW-1:0] w_reg;
+  reg  [        RW-1:0] m_reg;
+  wire [        RW-1:0] m_sum;
   wire [        RW-1:0] q_sum;
   wire [        RW-1:0] qf_sum;
   wire [        RW-1:0] w_sum;
@@ -62,6 +75,12 @@ module lkb_res_check (
       .sum(w_sum)
   );
 
+  lkb_res_add u_add_m (
+      .a  (m_reg),
+      .b  (mem_res),
+      .sum(m_sum)
+  );
+
   // Operand residues of the running operation
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -72,6 +91,7 @@ module lkb_res_check (
       q_reg <= {RW{1'b0}};
       qf_reg <= {RW{1'b0}};
       w_reg <= {RW{1'b0}};
+      m_reg <= {RW{1'b0}};
     end else if (start) begin
       opc_reg <= start_opc;
       a_reg <= {RW{1'b0}};
@@ -80,6 +100,7 @@ module lkb_res_check (
       q_reg <= {RW{1'b0}};
       qf_reg <= {RW{1'b0}};
       w_reg <= {RW{1'b0}};
+      m_reg <= {RW{1'b0}};
     end else begin
       if (a_valid) a_reg <= a_res;
       if (b_valid && !b_seen_reg) begin
@@ -89,6 +110,7 @@ module lkb_res_check (
       if (q_valid) q_reg <= q_sum;
       if (qf_valid) qf_reg <= qf_sum;
       if (row_valid) w_reg <= w_sum;
+      if (mem_valid) m_reg <= m_sum;
     end
   end
 
@@ -196,15 +218,38 @@ module lkb_res_check (
     end
   end
 
-  // The last row may still be on its way into w_reg when the check is taken
+  // The last row may still be on its way into w_reg and m_reg when the check is
+  // taken
   wire [RW-1:0] w_final = row_valid ? w_sum : w_reg;
   wire [RW-1:0] w_canon = (w_final == {RW{1'b1}}) ? {RW{1'b0}} : w_final;
+  wire [RW-1:0] m_final = mem_valid ? m_sum : m_reg;
+  wire [RW-1:0] m_canon = (m_final == {RW{1'b1}}) ? {RW{1'b0}} : m_final;
   wire [RW-1:0] lhs_canon = (lhs_reg == {RW{1'b1}}) ? {RW{1'b0}} : lhs_reg;
+  wire [RW-1:0] pred_canon = (vec_pred == {RW{1'b1}}) ? {RW{1'b0}} : vec_pred;
   wire          array_op;
+  reg           vector_op;
+  wire          product_fail;
+  wire          vector_fail;
+  wire          write_fail;
 
   assign array_op = (opc_reg == `LKB_OP_MM) || (opc_reg == `LKB_OP_PROD) ||
                     (opc_reg == `LKB_OP_PRODNT);
-  assign check_ok = !check || !array_op || ((settle_reg == 3'd0) && (w_canon == lhs_canon));
+
+  // CMP writes nothing and NINV is checked through the PRODNT that follows it
+  always @(*) begin
+    case (opc_reg)
+      `LKB_OP_ADD, `LKB_OP_SUB, `LKB_OP_DBL, `LKB_OP_CANON, `LKB_OP_COPY, `LKB_OP_CLEAR,
+      `LKB_OP_MSUB, `LKB_OP_NORM, `LKB_OP_POW2:
+      vector_op = 1'b1;
+      default: vector_op = 1'b0;
+    endcase
+  end
+
+  assign product_fail = array_op && ((settle_reg != 3'd0) || (w_canon != lhs_canon));
+  assign vector_fail = vector_op && (w_canon != pred_canon);
+  assign write_fail = (m_canon != w_canon);
+  assign check_ok = !check || !(product_fail || vector_fail || write_fail);
+  assign fail_reason = product_fail ? WHY_PRODUCT : vector_fail ? WHY_VECTOR : WHY_WRITE;
   assign write_res = w_canon;
 
 endmodule

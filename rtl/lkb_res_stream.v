@@ -13,6 +13,7 @@ module lkb_res_stream (
 
     input wire [`LKB_NUM_SLOTS*22-1:0] tag_codes,
     input wire [   `LKB_NUM_SLOTS-1:0] tag_valid,
+    input wire                         tag_valid_bad,
 
     output reg                   end_valid,
     output reg                   end_chain,
@@ -57,6 +58,7 @@ module lkb_res_stream (
   reg           s1_last;
   reg [ CW-1:0] s1_code;
   reg           s1_tag_valid;
+  reg           s1_valid_bad;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -69,6 +71,7 @@ module lkb_res_stream (
       s1_last <= 1'b0;
       s1_code <= {CW{1'b0}};
       s1_tag_valid <= 1'b0;
+      s1_valid_bad <= 1'b0;
     end else begin
       s1_valid <= row_valid;
       s1_word0 <= word0_res;
@@ -79,6 +82,7 @@ module lkb_res_stream (
       s1_last <= row_side[`LKB_SIDE_LAST];
       s1_code <= tag_codes[in_slot*CW+:CW];
       s1_tag_valid <= tag_valid[in_slot];
+      s1_valid_bad <= tag_valid_bad;
     end
   end
 
@@ -134,8 +138,8 @@ module lkb_res_stream (
       s2_last <= s1_last;
       s2_tag <= tag_data;
       s2_tag_valid <= s1_tag_valid;
-      s2_tag_bad <= tag_bad;
-      fix_valid <= s1_valid && s1_tag_valid && tag_corrected && !tag_bad;
+      s2_tag_bad <= tag_bad || s1_valid_bad;
+      fix_valid <= s1_valid && tag_corrected && !tag_bad;
       fix_slot <= s1_slot;
       fix_data <= tag_data;
     end
@@ -207,7 +211,7 @@ module lkb_res_stream (
       end_chain <= s3_chain;
       end_slot  <= s3_slot;
       end_res   <= res_canon;
-      end_fail  <= s3_valid && mismatch && !(host_slot && !s3_tag_valid);
+      end_fail  <= s3_valid && (s3_tag_bad || (mismatch && !(host_slot && !s3_tag_valid)));
     end
   end
 

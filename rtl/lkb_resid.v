@@ -4,8 +4,10 @@
 
 // lkb_resid keeps a residue modulo 2^16-1 of every read and write stream and a
 // SECDED-protected tag per slot. Each read stream is compared with its slot's
-// tag at its last row, and every array operation is checked at its end with
-// |A||B| + (|Q||N'| + |qf|)|N| = |T'| (MM) or the product identities. A tag
+// tag at its last row. At its end every array operation is checked with
+// |A||B| + (|Q||N'| + |qf|)|N| = |T'| (MM) or the product identities, every
+// vector operation against a prediction from its operand streams, and every
+// write stream against the residue of the rows that lkb_opmem encoded. A tag
 // takes the residue of the written stream when its operation commits.
 module lkb_resid (
     input wire clk,
@@ -34,6 +36,10 @@ module lkb_resid (
     input wire [ `LKB_SIDE_W-1:0] wr_side,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    input wire                    mem_wr_valid,
+    input wire                    mem_wr_chain,
+    input wire [2*`LKB_RES_W-1:0] mem_wr_res,
+
     input wire                   q_valid,
     input wire [`LKB_WORD_W-1:0] q_data,
     input wire                   q_chain,
@@ -44,11 +50,13 @@ module lkb_resid (
     output wire [2*`LKB_RES_W-1:0] ctx_res_b,
     output wire [2*`LKB_RES_W-1:0] ctx_res_nt,
 
-    input  wire fadd_done,
-    input  wire fadd_chain,
-    output wire op_end,
-    output wire op_end_chain,
-    output wire op_end_ok,
+    input  wire                  fadd_done,
+    input  wire                  fadd_chain,
+    input  wire                  vec_branch,
+    input  wire [`LKB_RES_W-1:0] vec_high,
+    output wire                  op_end,
+    output wire                  op_end_chain,
+    output wire                  op_end_ok,
 
     input wire commit,
     input wire commit_chain,
@@ -79,6 +87,7 @@ module lkb_resid (
   // Tag store
   wire [NS*CW-1:0] tag_codes;
   wire [   NS-1:0] tag_valid;
+  wire             tag_valid_bad;
   reg              commit_en;
   reg  [  SLW-1:0] commit_slot;
   wire [   RW-1:0] commit_data;
@@ -97,14 +106,15 @@ module lkb_resid (
       .fix_slot   (fix_slot),
       .fix_data   (fix_data),
       .codes      (tag_codes),
-      .valid      (tag_valid)
+      .valid      (tag_valid),
+      .valid_bad  (tag_valid_bad)
   );
 
   // Read streams of the seven checked ports
   wire [    NCHK-1:0] end_valid;
   wire [    NCHK-1:0] end_chain;
   wire [NCHK*SLW-1:0] end_slot;
-  // Only the ARR_A and ARR_B stream residues feed the end check
+  // The ARR_NT and ARR_N stream residues feed no end check
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ NCHK*RW-1:0] end_res;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -117,22 +127,23 @@ module lkb_resid (
   generate
     for (p = 0; p < NCHK; p = p + 1) begin : g_stream
       lkb_res_stream u_stream (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .flush    (flush),
-          .row_valid(rd_valid[p] && accept),
-          .row_data (rd_data[p*DW+:DW]),
-          .row_side (rd_side[p*SW+:SW]),
-          .tag_codes(tag_codes),
-          .tag_valid(tag_valid),
-          .end_valid(end_valid[p]),
-          .end_chain(end_chain[p]),
-          .end_slot (end_slot[p*SLW+:SLW]),
-          .end_res  (end_res[p*RW+:RW]),
-          .end_fail (end_fail[p]),
-          .fix_valid(sfix_valid[p]),
-          .fix_slot (sfix_slot[p*SLW+:SLW]),
-          .fix_data (sfix_data[p*RW+:RW])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .flush        (flush),
+          .row_valid    (rd_valid[p] && accept),
+          .row_data     (rd_data[p*DW+:DW]),
+          .row_side     (rd_side[p*SW+:SW]),
+          .tag_codes    (tag_codes),
+          .tag_valid    (tag_valid),
+          .tag_valid_bad(tag_valid_bad),
+          .end_valid    (end_valid[p]),
+          .end_chain    (end_chain[p]),
+          .end_slot     (end_slot[p*SLW+:SLW]),
+          .end_res      (end_res[p*RW+:RW]),
+          .end_fail     (end_fail[p]),
+          .fix_valid    (sfix_valid[p]),
+          .fix_slot     (sfix_slot[p*SLW+:SLW]),
+          .fix_data     (sfix_data[p*RW+:RW])
       );
     end
   endgenerate
@@ -308,6 +319,46 @@ module lkb_resid (
     end
   end
 
+  // Residue of the rows lkb_opmem encoded, second stage
+  wire [RW-1:0] mem_row;
+  reg           mem2_valid_reg;
+  reg           mem2_chain_reg;
+  reg  [RW-1:0] mem2_row_reg;
+
+  lkb_res_add u_add_mem_row (
+      .a  (mem_wr_res[RW-1:0]),
+      .b  (mem_wr_res[2*RW-1:RW]),
+      .sum(mem_row)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      mem2_valid_reg <= 1'b0;
+      mem2_chain_reg <= 1'b0;
+      mem2_row_reg   <= {RW{1'b0}};
+    end else begin
+      mem2_valid_reg <= mem_wr_valid && accept;
+      mem2_chain_reg <= mem_wr_chain;
+      mem2_row_reg   <= mem_row;
+    end
+  end
+
+  // Prediction of the running vector operation
+  wire [RW-1:0] vec_pred;
+
+  lkb_res_vec u_vec (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .op_issue  (op_issue && !flush),
+      .op_desc   (op_desc),
+      .end_valid (end_valid[`LKB_RD_FADD_N:`LKB_RD_FADD_A]),
+      .end_res   (end_res[`LKB_RD_FADD_A*RW+:3*RW]),
+      .fadd_done (fadd_done),
+      .vec_branch(vec_branch),
+      .vec_high  (vec_high),
+      .pred      (vec_pred)
+  );
+
   // Quotient residues
   wire [RW-1:0] q_word;
   wire [RW-1:0] qf_word;
@@ -358,6 +409,7 @@ module lkb_resid (
   reg  [     1:0] writes_reg;
   reg  [ SLW-1:0] dst_slot_reg                     [0:1];
   wire [     1:0] check_ok;
+  wire [     7:0] fail_reason;
   wire [2*RW-1:0] write_res;
   wire [     1:0] start_chain;
   wire [     1:0] port_fail_chain;
@@ -372,26 +424,30 @@ module lkb_resid (
       assign port_fail_chain[k] = |(port_fail & ((k == 1) ? end_chain : ~end_chain));
 
       lkb_res_check u_check (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .flush    (flush),
-          .start    (start_chain[k] && !flush),
-          .start_opc(op_desc[`LKB_OP_CODE]),
-          .a_valid  (a_hit),
-          .a_res    (end_res[`LKB_RD_ARR_A*RW+:RW]),
-          .b_valid  (b_hit),
-          .b_res    (end_res[`LKB_RD_ARR_B*RW+:RW]),
-          .q_valid  (q1_valid_reg && (q1_chain_reg == k)),
-          .q_res    (q1_res_reg),
-          .qf_valid (qf1_valid_reg && (qf1_chain_reg == k)),
-          .qf_res   (qf1_res_reg),
-          .tag_n    (ctx_n_reg[k]),
-          .tag_np   (ctx_np_reg[k]),
-          .row_valid(wr2_valid_reg && (wr2_chain_reg == k)),
-          .row_res  (wr2_row_reg),
-          .check    (end1_valid_reg && (end1_chain_reg == k)),
-          .check_ok (check_ok[k]),
-          .write_res(write_res[k*RW+:RW])
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .flush      (flush),
+          .start      (start_chain[k] && !flush),
+          .start_opc  (op_desc[`LKB_OP_CODE]),
+          .a_valid    (a_hit),
+          .a_res      (end_res[`LKB_RD_ARR_A*RW+:RW]),
+          .b_valid    (b_hit),
+          .b_res      (end_res[`LKB_RD_ARR_B*RW+:RW]),
+          .q_valid    (q1_valid_reg && (q1_chain_reg == k)),
+          .q_res      (q1_res_reg),
+          .qf_valid   (qf1_valid_reg && (qf1_chain_reg == k)),
+          .qf_res     (qf1_res_reg),
+          .tag_n      (ctx_n_reg[k]),
+          .tag_np     (ctx_np_reg[k]),
+          .row_valid  (wr2_valid_reg && (wr2_chain_reg == k)),
+          .row_res    (wr2_row_reg),
+          .mem_valid  (mem2_valid_reg && (mem2_chain_reg == k)),
+          .mem_res    (mem2_row_reg),
+          .vec_pred   (vec_pred),
+          .check      (end1_valid_reg && (end1_chain_reg == k)),
+          .check_ok   (check_ok[k]),
+          .fail_reason(fail_reason[k*4+:4]),
+          .write_res  (write_res[k*RW+:RW])
       );
     end
   endgenerate
@@ -470,9 +526,11 @@ module lkb_resid (
   reg [`LKB_ALARM_W-1:0] alarm_next;
   reg                    end1_mul_fail;
 
+  // Detail: the reason of an end check in bits 15:12, the slot in bits 5:0
   function automatic [`LKB_ALARM_W-1:0] resid_record;
     input [`LKB_ASRC_W-1:0] source;
     input chain;
+    input [3:0] reason;
     input [SLW-1:0] slot;
     begin
       resid_record = {
@@ -481,7 +539,8 @@ module lkb_resid (
         {`LKB_PE_W{1'b0}},
         {`LKB_WIDX_W{1'b0}},
         {`LKB_ITER_W{1'b0}},
-        {(16 - SLW) {1'b0}},
+        reason,
+        {(12 - SLW) {1'b0}},
         slot
       };
     end
@@ -494,12 +553,17 @@ module lkb_resid (
     for (f = NCHK - 1; f >= 0; f = f - 1) begin
       if (port_fail[f]) begin
         alarm_valid_next = 1'b1;
-        alarm_next = resid_record(`LKB_ASRC_RES_TAG, end_chain[f], end_slot[f*SLW+:SLW]);
+        alarm_next = resid_record(`LKB_ASRC_RES_TAG, end_chain[f], 4'd0, end_slot[f*SLW+:SLW]);
       end
     end
     if (end1_mul_fail) begin
       alarm_valid_next = 1'b1;
-      alarm_next = resid_record(`LKB_ASRC_RES_MUL, end1_chain_reg, dst_slot_reg[end1_chain_reg]);
+      alarm_next = resid_record(
+        `LKB_ASRC_RES_MUL,
+        end1_chain_reg,
+        fail_reason[end1_chain_reg*4+:4],
+        dst_slot_reg[end1_chain_reg]
+      );
     end
   end
 

@@ -68,137 +68,142 @@ module lkb_top #(
   localparam SW = `LKB_SIDE_W;
 
   // Job and completion
-  wire                             job_valid;
-  wire [           `LKB_JOB_W-1:0] job_desc;
-  wire                             job_ready;
-  wire                             cpl_valid;
-  wire [           `LKB_TAG_W-1:0] cpl_tag;
-  wire [          `LKB_STAT_W-1:0] cpl_status;
-  wire [           `LKB_CYC_W-1:0] cpl_cycles;
-  wire                             seq_busy;
-  wire [           `LKB_TAG_W-1:0] seq_tag;
-  wire [        `LKB_KSLOT_W-1:0]  seq_kslot;
-  wire [       `LKB_IOSLOT_W-1:0]  seq_ioslot;
-  wire                             slot_open;
-  wire                             slot_close;
-  wire [       `LKB_IOSLOT_W-1:0]  slot_index;
-  wire                             mul_cyc_valid;
-  wire [           `LKB_CYC_W-1:0] mul_cyc;
+  wire                        job_valid;
+  wire [      `LKB_JOB_W-1:0] job_desc;
+  wire                        job_ready;
+  wire                        cpl_valid;
+  wire [      `LKB_TAG_W-1:0] cpl_tag;
+  wire [     `LKB_STAT_W-1:0] cpl_status;
+  wire [      `LKB_CYC_W-1:0] cpl_cycles;
+  wire                        seq_busy;
+  wire [      `LKB_TAG_W-1:0] seq_tag;
+  wire [    `LKB_KSLOT_W-1:0] seq_kslot;
+  wire [   `LKB_IOSLOT_W-1:0] seq_ioslot;
+  wire                        slot_open;
+  wire                        slot_close;
+  wire [   `LKB_IOSLOT_W-1:0] slot_index;
+  wire                        mul_cyc_valid;
+  wire [      `LKB_CYC_W-1:0] mul_cyc;
 
   // Host port to HB
-  wire                             host_req;
-  wire                             host_we;
-  wire [           `LKB_ROW_W-1:0] host_row;
-  wire [          `LKB_DWORD_W-1:0] host_wdata;
-  wire                             host_gnt;
-  wire                             host_rvalid;
-  wire [          `LKB_DWORD_W-1:0] host_rdata;
-  wire                             host_rerr;
+  wire                        host_req;
+  wire                        host_we;
+  wire [      `LKB_ROW_W-1:0] host_row;
+  wire [    `LKB_DWORD_W-1:0] host_wdata;
+  wire                        host_gnt;
+  wire                        host_rvalid;
+  wire [    `LKB_DWORD_W-1:0] host_rdata;
+  wire                        host_rerr;
 
   // Engine memory ports
-  wire [                  NRD-1:0] rd_req;
-  wire [      NRD*`LKB_BANK_W-1:0] rd_bank;
-  wire [       NRD*`LKB_ROW_W-1:0] rd_row;
-  wire [               NRD*SW-1:0] rd_side;
-  wire [                  NRD-1:0] rd_valid;
-  wire [     NRD*`LKB_DWORD_W-1:0] rd_data;
-  wire [               NRD*SW-1:0] rd_side_out;
-  wire                             wr_req;
-  wire [          `LKB_BANK_W-1:0] wr_bank;
-  wire [           `LKB_ROW_W-1:0] wr_row;
-  wire [          `LKB_DWORD_W-1:0] wr_data;
-  wire [                   SW-1:0] wr_side;
+  wire [             NRD-1:0] rd_req;
+  wire [ NRD*`LKB_BANK_W-1:0] rd_bank;
+  wire [  NRD*`LKB_ROW_W-1:0] rd_row;
+  wire [          NRD*SW-1:0] rd_side;
+  wire [             NRD-1:0] rd_valid;
+  wire [NRD*`LKB_DWORD_W-1:0] rd_data;
+  wire [          NRD*SW-1:0] rd_side_out;
+  wire                        wr_req;
+  wire [     `LKB_BANK_W-1:0] wr_bank;
+  wire [      `LKB_ROW_W-1:0] wr_row;
+  wire [    `LKB_DWORD_W-1:0] wr_data;
+  wire [              SW-1:0] wr_side;
+  wire                        mem_wr_res_valid;
+  wire                        mem_wr_res_chain;
+  wire [    2*`LKB_RES_W-1:0] mem_wr_res;
 
   // Slot clear, sweep and ECC
-  wire                             clr_req;
-  wire [          `LKB_BANK_W-1:0] clr_bank;
-  wire [           `LKB_ROW_W-1:0] clr_row;
-  wire [           `LKB_LEN_W-1:0] clr_rows;
-  wire                             clr_busy;
-  wire                             sweep_req;
-  wire                             sweep_busy;
-  wire [           `LKB_CYC_W-1:0] ecc_corr_count;
-  wire [           `LKB_CYC_W-1:0] ecc_uncorr_count;
+  wire                        clr_req;
+  wire [     `LKB_BANK_W-1:0] clr_bank;
+  wire [      `LKB_ROW_W-1:0] clr_row;
+  wire [      `LKB_LEN_W-1:0] clr_rows;
+  wire                        clr_busy;
+  wire                        sweep_req;
+  wire                        sweep_busy;
+  wire [      `LKB_CYC_W-1:0] ecc_corr_count;
+  wire [      `LKB_CYC_W-1:0] ecc_uncorr_count;
 
   // Operation issue
-  wire                             op_issue;
-  wire [            `LKB_OP_W-1:0] op_desc;
-  wire                             arr_ready;
-  wire                             fadd_ready;
-  wire                             arr_idle;
-  wire                             fadd_idle;
-  wire                             resid_idle;
-  wire                             dp_flush;
+  wire                        op_issue;
+  wire [       `LKB_OP_W-1:0] op_desc;
+  wire                        arr_ready;
+  wire                        fadd_ready;
+  wire                        arr_idle;
+  wire                        fadd_idle;
+  wire                        resid_idle;
+  wire                        dp_flush;
 
   // Array to fadd and resid
-  wire                             res_valid;
-  wire [           `LKB_CSW_W-1:0] res_word;
-  wire                             res_chain;
-  wire                             res_first;
-  wire                             res_last;
-  wire                             q_valid;
-  wire [          `LKB_WORD_W-1:0] q_data;
-  wire                             q_chain;
-  wire                             qf_valid;
-  wire [          `LKB_WORD_W-1:0] qf_data;
-  wire                             qf_chain;
-  wire [        2*`LKB_RES_W-1:0]  ctx_res_b;
-  wire [        2*`LKB_RES_W-1:0]  ctx_res_nt;
+  wire                        res_valid;
+  wire [      `LKB_CSW_W-1:0] res_word;
+  wire                        res_chain;
+  wire                        res_first;
+  wire                        res_last;
+  wire                        q_valid;
+  wire [     `LKB_WORD_W-1:0] q_data;
+  wire                        q_chain;
+  wire                        qf_valid;
+  wire [     `LKB_WORD_W-1:0] qf_data;
+  wire                        qf_chain;
+  wire [    2*`LKB_RES_W-1:0] ctx_res_b;
+  wire [    2*`LKB_RES_W-1:0] ctx_res_nt;
 
   // Operation end and commit
-  wire                             fadd_done;
-  wire                             fadd_done_chain;
-  wire                             flag_lt;
-  wire                             flag_eq;
-  wire                             flag_neg;
-  wire                             op_end;
-  wire                             op_end_chain;
-  wire                             op_end_ok;
-  wire                             op_commit;
-  wire                             op_retry;
-  wire                             op_abort;
-  wire                             commit_chain;
-  wire                             seq_stop;
-  wire                             tags_clear;
-  wire                             job_start;
-  wire                             job_end;
+  wire                        fadd_done;
+  wire                        fadd_done_chain;
+  wire                        flag_lt;
+  wire                        flag_eq;
+  wire                        flag_neg;
+  wire                        vec_branch;
+  wire [      `LKB_RES_W-1:0] vec_high;
+  wire                        op_end;
+  wire                        op_end_chain;
+  wire                        op_end_ok;
+  wire                        op_commit;
+  wire                        op_retry;
+  wire                        op_abort;
+  wire                        commit_chain;
+  wire                        seq_stop;
+  wire                        tags_clear;
+  wire                        job_start;
+  wire                        job_end;
 
   // Alarms
-  wire                             arr_alarm_valid;
-  wire [         `LKB_ALARM_W-1:0] arr_alarm;
-  wire                             fadd_alarm_valid;
-  wire [         `LKB_ALARM_W-1:0] fadd_alarm;
-  wire                             resid_alarm_valid;
-  wire [         `LKB_ALARM_W-1:0] resid_alarm;
-  wire                             seq_alarm_valid;
-  wire [         `LKB_ALARM_W-1:0] seq_alarm;
-  wire                             mem_alarm_valid;
-  wire [         `LKB_ALARM_W-1:0] mem_alarm;
+  wire                        arr_alarm_valid;
+  wire [    `LKB_ALARM_W-1:0] arr_alarm;
+  wire                        fadd_alarm_valid;
+  wire [    `LKB_ALARM_W-1:0] fadd_alarm;
+  wire                        resid_alarm_valid;
+  wire [    `LKB_ALARM_W-1:0] resid_alarm;
+  wire                        seq_alarm_valid;
+  wire [    `LKB_ALARM_W-1:0] seq_alarm;
+  wire                        mem_alarm_valid;
+  wire [    `LKB_ALARM_W-1:0] mem_alarm;
 
   // Fault manager state
-  wire [               NUM_PE-1:0] retired_mask;
-  wire                             zeroize_cmd;
-  wire                             locked;
-  wire                             cancel;
-  wire [                      7:0] abort_count;
-  wire [                      7:0] abort_thresh;
-  wire [                      3:0] elog_sel;
-  wire [         `LKB_ELOG_W-1:0]  elog_data;
-  wire [                      4:0] elog_count;
+  wire [          NUM_PE-1:0] retired_mask;
+  wire                        zeroize_cmd;
+  wire                        locked;
+  wire                        cancel;
+  wire [                 7:0] abort_count;
+  wire [                 7:0] abort_thresh;
+  wire [                 3:0] elog_sel;
+  wire [     `LKB_ELOG_W-1:0] elog_data;
+  wire [                 4:0] elog_count;
 
   // Array and fadd read ports
-  wire [                      3:0] arr_rd_req;
-  wire [        4*`LKB_BANK_W-1:0] arr_rd_bank;
-  wire [         4*`LKB_ROW_W-1:0] arr_rd_row;
-  wire [                 4*SW-1:0] arr_rd_side;
-  wire [                      2:0] fadd_rd_req;
-  wire [        3*`LKB_BANK_W-1:0] fadd_rd_bank;
-  wire [         3*`LKB_ROW_W-1:0] fadd_rd_row;
-  wire [                 3*SW-1:0] fadd_rd_side;
-  wire                             seq_rd_req;
-  wire [          `LKB_BANK_W-1:0] seq_rd_bank;
-  wire [           `LKB_ROW_W-1:0] seq_rd_row;
-  wire [                   SW-1:0] seq_rd_side;
+  wire [                 3:0] arr_rd_req;
+  wire [   4*`LKB_BANK_W-1:0] arr_rd_bank;
+  wire [    4*`LKB_ROW_W-1:0] arr_rd_row;
+  wire [            4*SW-1:0] arr_rd_side;
+  wire [                 2:0] fadd_rd_req;
+  wire [   3*`LKB_BANK_W-1:0] fadd_rd_bank;
+  wire [    3*`LKB_ROW_W-1:0] fadd_rd_row;
+  wire [            3*SW-1:0] fadd_rd_side;
+  wire                        seq_rd_req;
+  wire [     `LKB_BANK_W-1:0] seq_rd_bank;
+  wire [      `LKB_ROW_W-1:0] seq_rd_row;
+  wire [              SW-1:0] seq_rd_side;
 
   assign rd_req  = {seq_rd_req, fadd_rd_req, arr_rd_req};
   assign rd_bank = {seq_rd_bank, fadd_rd_bank, arr_rd_bank};
@@ -311,6 +316,9 @@ module lkb_top #(
       .wr_row          (wr_row),
       .wr_data         (wr_data),
       .wr_side         (wr_side),
+      .wr_res_valid    (mem_wr_res_valid),
+      .wr_res_chain    (mem_wr_res_chain),
+      .wr_res          (mem_wr_res),
       .host_req        (host_req),
       .host_we         (host_we),
       .host_row        (host_row),
@@ -449,6 +457,8 @@ module lkb_top #(
       .flag_lt    (flag_lt),
       .flag_eq    (flag_eq),
       .flag_neg   (flag_neg),
+      .vec_branch (vec_branch),
+      .vec_high   (vec_high),
       .alarm_valid(fadd_alarm_valid),
       .alarm      (fadd_alarm)
   );
@@ -468,6 +478,9 @@ module lkb_top #(
       .wr_req      (wr_req),
       .wr_data     (wr_data),
       .wr_side     (wr_side),
+      .mem_wr_valid(mem_wr_res_valid),
+      .mem_wr_chain(mem_wr_res_chain),
+      .mem_wr_res  (mem_wr_res),
       .q_valid     (q_valid),
       .q_data      (q_data),
       .q_chain     (q_chain),
@@ -478,6 +491,8 @@ module lkb_top #(
       .ctx_res_nt  (ctx_res_nt),
       .fadd_done   (fadd_done),
       .fadd_chain  (fadd_done_chain),
+      .vec_branch  (vec_branch),
+      .vec_high    (vec_high),
       .op_end      (op_end),
       .op_end_chain(op_end_chain),
       .op_end_ok   (op_end_ok),

@@ -6,7 +6,7 @@ FADD_SMOKE_DIR := dv/unit/fadd_smoke
 FADD_SMOKE_BUILD := $(BUILD)/fadd_smoke
 FADD_SMOKE_SEEDS ?= 1 2
 FADD_SMOKE_SRC := $(RTL_DIR)/lkb_fadd.v $(RTL_DIR)/lkb_fadd_out.v $(RTL_DIR)/lkb_fadd_lane.v \
-	$(RTL_DIR)/lkb_fadd_ninv.v \
+	$(RTL_DIR)/lkb_fadd_ninv.v $(RTL_DIR)/lkb_fadd_guard.v $(RTL_DIR)/lkb_res_add.v \
 	$(RTL_DIR)/checkers/lkb_fadd_chk.sv $(FADD_SMOKE_DIR)/lkb_fadd_smoke_tb.sv
 
 .PHONY: test-fadd-smoke

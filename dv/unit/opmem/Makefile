@@ -8,7 +8,7 @@ TESTS := secded random ecc sweep clear host reset collision
 
 RTL_DIR ?= $(ROOT)/rtl
 RTL := $(addprefix $(RTL_DIR)/,lkb_opmem.v lkb_bank.v lkb_sweep.v lkb_secded_enc.v \
-       lkb_secded_dec.v lkb_ram_2048x39.v models/fakeram7_2048x39.v checkers/lkb_opmem_chk.sv)
+       lkb_secded_dec.v lkb_res_add.v lkb_ram_2048x39.v models/fakeram7_2048x39.v checkers/lkb_opmem_chk.sv)
 TB := $(addprefix $(ROOT)/dv/unit/opmem/,lkb_opmem_tb_pkg.sv lkb_opmem_if.sv lkb_opmem_tb.sv \
       lkb_opmem_exit.c)
 

@@ -69,6 +69,11 @@ module lkb_resid_smoke_tb;
   wire  [    2*`LKB_RES_W-1:0] ctx_res_nt;
   logic                        fadd_done;
   logic                        fadd_chain;
+  logic                        vec_branch;
+  logic [      `LKB_RES_W-1:0] vec_high;
+  logic                        mem_wr_valid;
+  logic                        mem_wr_chain;
+  logic [    2*`LKB_RES_W-1:0] mem_wr_res;
   wire                         op_end;
   wire                         op_end_chain;
   wire                         op_end_ok;
@@ -92,6 +97,9 @@ module lkb_resid_smoke_tb;
       .wr_req      (wr_req),
       .wr_data     (wr_data),
       .wr_side     (wr_side),
+      .mem_wr_valid(mem_wr_valid),
+      .mem_wr_chain(mem_wr_chain),
+      .mem_wr_res  (mem_wr_res),
       .q_valid     (q_valid),
       .q_data      (q_data),
       .q_chain     (q_chain),
@@ -102,6 +110,8 @@ module lkb_resid_smoke_tb;
       .ctx_res_nt  (ctx_res_nt),
       .fadd_done   (fadd_done),
       .fadd_chain  (fadd_chain),
+      .vec_branch  (vec_branch),
+      .vec_high    (vec_high),
       .op_end      (op_end),
       .op_end_chain(op_end_chain),
       .op_end_ok   (op_end_ok),
@@ -121,6 +131,29 @@ module lkb_resid_smoke_tb;
       $display("FAIL watchdog at cycle %0d", cycle);
       $display("%0d passed, %0d failed", sb.passed, sb.failed + 1);
       exit(1);
+    end
+  end
+
+  // Stored rows as lkb_opmem reports them, one cycle after the write port.
+  // mem_corrupt adds to the next row's residue, as a flip between the port and
+  // the encoders would.
+  int mem_corrupt = 0;
+
+  function automatic logic [15:0] fold(logic [31:0] w);
+    return 16'((longint'(w) % 65535));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      mem_wr_valid <= 1'b0;
+      mem_wr_chain <= 1'b0;
+      mem_wr_res   <= '0;
+    end else begin
+      mem_wr_valid <= wr_req;
+      mem_wr_chain <= wr_side[`LKB_SIDE_CHAIN];
+      mem_wr_res[15:0] <= wr_side[0] ? 16'((int'(fold(wr_data[31:0])) + mem_corrupt) % 65535) : 16'd0;
+      mem_wr_res[31:16] <= wr_side[1] ? fold(wr_data[63:32]) : 16'd0;
+      if (wr_req) mem_corrupt <= 0;
     end
   end
 
@@ -270,7 +303,10 @@ module lkb_resid_smoke_tb;
   // A vector operation that writes a slot and commits
   task automatic store(int chain, int slot, word_q words);
     bit ok;
-    issue(descriptor(`LKB_OP_COPY, chain, 0, 0, 0, slot));
+    vec_branch = 1'b0;
+    vec_high   = '0;
+    issue(descriptor(`LKB_OP_COPY, chain, 0, `LKB_SLOT_HB, 0, slot));
+    send_read(`LKB_RD_FADD_A, chain, `LKB_SLOT_HB, words);
     send_write(chain, slot, words);
     finish_op(chain, ok);
     sb.check($sformatf("store slot %0d op_end_ok", slot), ok);
@@ -382,6 +418,163 @@ module lkb_resid_smoke_tb;
     end
   endtask
 
+  // Vector operations: the result, the words past len_d and the final carries
+  // come from the operation's definition, not from lkb_fadd
+  typedef logic [1023:0] big_t;
+
+  function automatic big_t big_of(word_q w);
+    big_t v = '0;
+    foreach (w[i]) v[i*32+:32] = w[i];
+    return v;
+  endfunction
+
+  function automatic word_q words_of(big_t v, int n);
+    word_q w;
+    for (int i = 0; i < n; i++) w.push_back(v[i*32+:32]);
+    return w;
+  endfunction
+
+  function automatic big_t ones(int words);
+    big_t m = '0;
+    for (int i = 0; i < words * 32; i++) m[i] = 1'b1;
+    return m;
+  endfunction
+
+  function automatic logic [`LKB_OP_W-1:0] vec_descriptor(int opc, int chain, int slot_a,
+                                                          int slot_b, int addr_b, int slot_d,
+                                                          int len_d);
+    logic [`LKB_OP_W-1:0] d = descriptor(opc, chain, 0, slot_a, slot_b, slot_d);
+    d[`LKB_OP_SRC_B] = operand(1, addr_b, slot_b);
+    d[`LKB_OP_LEN_D] = len_d[7:0];
+    return d;
+  endfunction
+
+  task automatic run_vec(string name, int opc, int chain, word_q a, word_q b, word_q n, int len_d,
+                         int k, int slot_d, bit corrupt);
+    big_t va = big_of(a), vb = big_of(b), vn = big_of(n), v, a_ext, p;
+    int la = a.size(), lb = b.size(), ln = n.size();
+    int words = len_d;
+    bit branch = 0;
+    int carry;
+    int high;
+    word_q d;
+    bit ok;
+    if (la > words) words = la;
+    if (lb > words) words = lb;
+    if (ln > words) words = ln;
+    a_ext = va;
+    if ((opc == `LKB_OP_DBL || opc == `LKB_OP_NORM) && la > 0 && va[la*32-1]) begin
+      branch = 1;
+      a_ext  = va | (ones(words) & ~ones(la));
+    end
+    case (opc)
+      `LKB_OP_ADD: v = va + vb;
+      `LKB_OP_SUB: v = va + (ones(words) & ~vb) + 1;
+      `LKB_OP_DBL: begin
+        p = (a_ext << 1) & ones(words);
+        v = branch ? p + vn : p + (ones(words) & ~vn) + 1;
+      end
+      `LKB_OP_NORM: v = branch ? a_ext + vn : a_ext;
+      `LKB_OP_CANON: begin
+        branch = (va >= vn);
+        v = branch ? va + (ones(words) & ~vn) + 1 : va;
+      end
+      `LKB_OP_MSUB: begin
+        branch = (va < vb);
+        v = va + (ones(words) & ~vb) + 1 + (branch ? vn : '0);
+      end
+      `LKB_OP_COPY: v = va;
+      `LKB_OP_POW2: v = (k < 32 * words) ? big_t'(1) << k : '0;
+      default: v = '0;
+    endcase
+    d = words_of(v, len_d);
+    carry = int'(v >> (32 * words));
+    high = (resid_model::residue(words_of(v >> (32 * len_d), words - len_d)) + carry) % 65535;
+    if (corrupt) d[len_d/2] = d[len_d/2] ^ 32'h0000_0400;
+
+    alarm_log.delete();
+    issue(vec_descriptor(opc, chain, 1, 2, k, slot_d, len_d));
+    fork
+      if (la > 0) send_read(`LKB_RD_FADD_A, chain, 1, a);
+      if (lb > 0) send_read(`LKB_RD_FADD_B, chain, 2, b);
+      if (ln > 0) send_read(`LKB_RD_FADD_N, chain, `LKB_SLOT_MOD, n);
+    join
+    send_write(chain, slot_d, d);
+    vec_branch = branch;
+    vec_high   = 16'(high);
+    finish_op(chain, ok);
+    wait_cycles(1);
+    if (corrupt) begin
+      sb.check({name, " with a wrong word: op_end_ok low"}, !last_ok);
+      sb.check({name, " with a wrong word: RES_MUL names D, vector reason"},
+               alarm_log.size() != 0 && alarm_log[0][`LKB_AL_SRC] == `LKB_ASRC_RES_MUL &&
+               alarm_log[0][5:0] == slot_d[5:0] && alarm_log[0][15:12] == 4'd2, $sformatf(
+               "%0d alarms, first %0h", alarm_log.size(), alarm_log.size() ? alarm_log[0] : '0));
+      do_flush();
+    end else begin
+      sb.check({name, " op_end_ok"}, ok);
+      sb.check({name, " no alarm"}, alarm_log.size() == 0, $sformatf(
+               "%0d alarms, first %0h", alarm_log.size(), alarm_log.size() ? alarm_log[0] : '0));
+      do_commit(chain);
+    end
+  endtask
+
+  // Operands for the vector cases: A in slot 1, B in slot 2, N in the N slot
+  // of context 0. Lengths follow the sequencer's use: N has four words.
+  task automatic vector_cases(bit corrupt);
+    word_q n4, a4, b4, a5, a3;
+    big_t vn, v;
+    string tag = corrupt ? " (fault)" : "";
+    vn = big_of(random_words(4));
+    vn[127] = 1'b1;
+    vn[0] = 1'b1;
+    n4 = words_of(vn, 4);
+    store(0, `LKB_SLOT_MOD, n4);
+
+    a4 = random_words(4);
+    b4 = random_words(4);
+    store(0, 1, a4);
+    store(0, 2, b4);
+    run_vec({"ADD", tag}, `LKB_OP_ADD, 0, a4, b4, '{}, 4, 0, 9, corrupt);
+    run_vec({"SUB", tag}, `LKB_OP_SUB, 1, a4, b4, '{}, 4, 0, 9, corrupt);
+    // A longer B whose top word is zero, as in the final ADD of RSA_CRT
+    b4.push_back(32'd0);
+    store(0, 2, b4);
+    run_vec({"ADD past len_d", tag}, `LKB_OP_ADD, 0, a4, b4, '{}, 4, 0, 9, corrupt);
+
+    // Modular steps: values below N, signed values of five words
+    v  = big_of(random_words(4)) % vn;
+    a4 = words_of(v, 4);
+    v  = big_of(random_words(4)) % vn;
+    b4 = words_of(v, 4);
+    store(0, 1, a4);
+    store(0, 2, b4);
+    run_vec({"MSUB", tag}, `LKB_OP_MSUB, 0, a4, b4, n4, 4, 0, 9, corrupt);
+    store(0, 1, b4);
+    store(0, 2, a4);
+    run_vec({"MSUB swapped", tag}, `LKB_OP_MSUB, 0, b4, a4, n4, 4, 0, 9, corrupt);
+    a5 = words_of(v + vn, 5);
+    store(0, 1, a5);
+    run_vec({"CANON above", tag}, `LKB_OP_CANON, 1, a5, '{}, n4, 4, 0, 9, corrupt);
+    a5 = words_of(v, 5);
+    store(0, 1, a5);
+    run_vec({"CANON below", tag}, `LKB_OP_CANON, 0, a5, '{}, n4, 4, 0, 9, corrupt);
+    run_vec({"DBL positive", tag}, `LKB_OP_DBL, 0, a5, '{}, n4, 5, 0, 9, corrupt);
+    run_vec({"NORM positive", tag}, `LKB_OP_NORM, 0, a5, '{}, n4, 4, 0, 9, corrupt);
+    a5 = words_of((ones(5) + 1 - v) & ones(5), 5);
+    store(0, 1, a5);
+    run_vec({"DBL negative", tag}, `LKB_OP_DBL, 1, a5, '{}, n4, 5, 0, 9, corrupt);
+    run_vec({"NORM negative", tag}, `LKB_OP_NORM, 0, a5, '{}, n4, 4, 0, 9, corrupt);
+
+    // Moves
+    a3 = random_words(3);
+    store(0, 1, a3);
+    run_vec({"COPY zero-extended", tag}, `LKB_OP_COPY, 0, a3, '{}, '{}, 5, 0, 9, corrupt);
+    run_vec({"CLEAR", tag}, `LKB_OP_CLEAR, 1, '{}, '{}, '{}, 4, 0, 9, corrupt);
+    run_vec({"POW2", tag}, `LKB_OP_POW2, 0, '{}, '{}, '{}, 6, 133, 9, corrupt);
+    run_vec({"POW2 bit 20", tag}, `LKB_OP_POW2, 0, '{}, '{}, '{}, 2, 52, 9, corrupt);
+  endtask
+
   int unsigned seed;
 
   initial begin
@@ -409,6 +602,8 @@ module lkb_resid_smoke_tb;
     qf_chain = 0;
     fadd_done = 0;
     fadd_chain = 0;
+    vec_branch = 0;
+    vec_high = '0;
     commit = 0;
     commit_chain = 0;
     // Fixed seed, or +seed=N
@@ -564,6 +759,75 @@ module lkb_resid_smoke_tb;
         waited++;
       end
       sb.check("idle within 40 cycles of a flush in mid-stream", idle && waited <= 40);
+    end
+
+    // Residue prediction of every vector opcode, then the same cases with one
+    // result bit flipped
+    tags_clear <= 1'b0;
+    vector_cases(0);
+    vector_cases(1);
+
+    // A flip between the write port and the encoders: the result is right at
+    // the port and wrong in memory
+    begin
+      word_q w = random_words(5);
+      bit ok;
+      store(0, 3, w);
+      alarm_log.delete();
+      issue(descriptor(`LKB_OP_COPY, 1, 0, 3, 0, 10));
+      send_read(`LKB_RD_FADD_A, 1, 3, w);
+      mem_corrupt = 77;
+      send_write(1, 10, w);
+      finish_op(1, ok);
+      wait_cycles(1);
+      sb.check("write path flip: op_end_ok low", !last_ok);
+      sb.check("write path flip: RES_MUL names D, write reason",
+               alarm_log.size() != 0 && alarm_log[0][`LKB_AL_SRC] == `LKB_ASRC_RES_MUL &&
+               alarm_log[0][5:0] == 6'd10 && alarm_log[0][15:12] == 4'd3, $sformatf(
+               "%0d alarms, first %0h", alarm_log.size(), alarm_log.size() ? alarm_log[0] : '0));
+      do_flush();
+      issue(descriptor(`LKB_OP_COPY, 1, 0, 3, 0, 10));
+      send_read(`LKB_RD_FADD_A, 1, 3, w);
+      send_write(1, 10, w);
+      finish_op(1, ok);
+      sb.check("write path retry passes", ok);
+      do_commit(1);
+    end
+
+    // Valid bits: one flip is corrected and written back, two alarm
+    begin
+      word_q w = random_words(3);
+      logic [63:0] clean;
+      store(0, 5, w);
+      @(negedge clk);
+      clean = dut.u_tags.valid_reg;
+      dut.u_tags.valid_reg[5] = 1'b0;
+      @(posedge clk);
+      #1;
+      sb.check("valid bit flip corrected in the same cycle", dut.u_tags.valid[5]);
+      @(posedge clk);
+      #1;
+      sb.check("valid bit written back", dut.u_tags.valid_reg == clean);
+      expect_read("read after a valid bit flip", `LKB_RD_FADD_A, 0, 5, w, 0);
+      @(negedge clk);
+      dut.u_tags.valid_reg[40] = ~dut.u_tags.valid_reg[40];
+      @(posedge clk);
+      #1;
+      sb.check("flip of an invalid slot's bit written back", dut.u_tags.valid_reg == clean);
+      @(negedge clk);
+      dut.u_tags.valid_check_reg[2] = ~dut.u_tags.valid_check_reg[2];
+      @(posedge clk);
+      expect_read("read after a check bit flip", `LKB_RD_FADD_A, 0, 5, w, 0);
+      @(negedge clk);
+      dut.u_tags.valid_reg[5] = 1'b0;
+      dut.u_tags.valid_reg[9] = ~dut.u_tags.valid_reg[9];
+      @(posedge clk);
+      expect_read("read after two valid bit flips", `LKB_RD_FADD_A, 0, 5, w, 1);
+      tags_clear <= 1'b1;
+      @(posedge clk);
+      tags_clear <= 1'b0;
+      store(0, 5, w);
+      expect_read("tags usable again after a clear", `LKB_RD_FADD_A, 0, 5, w, 0);
     end
 
     sb.check("op_end two cycles after fadd_done", end_timing_errors == 0 && ends_seen > 0,

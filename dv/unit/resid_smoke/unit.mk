@@ -7,7 +7,7 @@ RESID_SMOKE_BUILD := $(BUILD)/resid_smoke
 RESID_SMOKE_SEEDS ?= 1 2
 RESID_SMOKE_SRC := $(RTL_DIR)/lkb_resid.v $(RTL_DIR)/lkb_res_add.v $(RTL_DIR)/lkb_res_check.v \
 	$(RTL_DIR)/lkb_res_secded_enc.v $(RTL_DIR)/lkb_res_secded_dec.v $(RTL_DIR)/lkb_res_stream.v \
-	$(RTL_DIR)/lkb_res_tags.v $(RTL_DIR)/checkers/lkb_resid_chk.sv \
+	$(RTL_DIR)/lkb_res_tags.v $(RTL_DIR)/lkb_res_vec.v $(RTL_DIR)/checkers/lkb_resid_chk.sv \
 	$(RESID_SMOKE_DIR)/lkb_resid_smoke_tb.sv
 
 .PHONY: test-resid-smoke
