@@ -1,4 +1,4 @@
-// Smoke test of lkb_fadd: every opcode once or twice against a big-number model
+// Smoke test of lkb_fadd with lkb_resid: every opcode against a big-number model
 
 `include "lkb_defs.vh"
 
@@ -130,6 +130,8 @@ module lkb_fadd_smoke_tb;
   wire                       flag_neg;
   wire                       alarm_valid;
   wire  [  `LKB_ALARM_W-1:0] alarm;
+  wire                       vec_branch;
+  wire  [    `LKB_RES_W-1:0] vec_high;
 
   lkb_fadd dut (
       .clk        (clk),
@@ -160,8 +162,70 @@ module lkb_fadd_smoke_tb;
       .flag_lt    (flag_lt),
       .flag_eq    (flag_eq),
       .flag_neg   (flag_neg),
+      .vec_branch (vec_branch),
+      .vec_high   (vec_high),
       .alarm_valid(alarm_valid),
       .alarm      (alarm)
+  );
+
+  // lkb_resid beside it, wired as in lkb_top, with the fault manager's commit
+  // played by the testbench
+  localparam int NRD = `LKB_NUM_RD;
+
+  logic [            NRD-1:0] res_rd_valid;
+  logic [NRD*`LKB_DWORD_W-1:0] res_rd_data;
+  logic [ NRD*`LKB_SIDE_W-1:0] res_rd_side;
+  logic                        mem_wr_valid;
+  logic                        mem_wr_chain;
+  logic [    2*`LKB_RES_W-1:0] mem_wr_res;
+  wire                         resid_idle;
+  wire  [    2*`LKB_RES_W-1:0] ctx_res_b;
+  wire  [    2*`LKB_RES_W-1:0] ctx_res_nt;
+  wire                         op_end;
+  wire                         op_end_chain;
+  wire                         op_end_ok;
+  logic                        commit;
+  logic                        commit_chain;
+  wire                         resid_alarm_valid;
+  wire  [    `LKB_ALARM_W-1:0] resid_alarm;
+
+  lkb_resid u_resid (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .op_issue    (op_issue),
+      .op_desc     (op_desc),
+      .flush       (flush),
+      .idle        (resid_idle),
+      .tags_clear  (1'b0),
+      .sweep_busy  (!rst_n),
+      .rd_valid    (res_rd_valid),
+      .rd_data     (res_rd_data),
+      .rd_side     (res_rd_side),
+      .wr_req      (wr_req),
+      .wr_data     (wr_data),
+      .wr_side     (wr_side),
+      .mem_wr_valid(mem_wr_valid),
+      .mem_wr_chain(mem_wr_chain),
+      .mem_wr_res  (mem_wr_res),
+      .q_valid     (1'b0),
+      .q_data      ('0),
+      .q_chain     (1'b0),
+      .qf_valid    (1'b0),
+      .qf_data     ('0),
+      .qf_chain    (1'b0),
+      .ctx_res_b   (ctx_res_b),
+      .ctx_res_nt  (ctx_res_nt),
+      .fadd_done   (done),
+      .fadd_chain  (done_chain),
+      .vec_branch  (vec_branch),
+      .vec_high    (vec_high),
+      .op_end      (op_end),
+      .op_end_chain(op_end_chain),
+      .op_end_ok   (op_end_ok),
+      .commit      (commit),
+      .commit_chain(commit_chain),
+      .alarm_valid (resid_alarm_valid),
+      .alarm       (resid_alarm)
   );
 
   fadd_scoreboard sb = new();
@@ -170,6 +234,7 @@ module lkb_fadd_smoke_tb;
   logic [63:0] mem[`LKB_NUM_BANKS][`LKB_BANK_ROWS];
   logic [2:0] pipe_valid[`LKB_RD_LAT];
   logic [3*64-1:0] pipe_data[`LKB_RD_LAT];
+  logic [3*`LKB_SIDE_W-1:0] pipe_side[`LKB_RD_LAT];
   int reads[3];
   int side_errors;
   int phase_errors;
@@ -178,6 +243,51 @@ module lkb_fadd_smoke_tb;
   always_comb begin
     rd_valid = pipe_valid[`LKB_RD_LAT-1];
     rd_data  = pipe_data[`LKB_RD_LAT-1];
+    res_rd_valid = '0;
+    res_rd_data = '0;
+    res_rd_side = '0;
+    res_rd_valid[`LKB_RD_FADD_N:`LKB_RD_FADD_A] = rd_valid;
+    res_rd_data[`LKB_RD_FADD_A*64+:3*64] = rd_data;
+    res_rd_side[`LKB_RD_FADD_A*`LKB_SIDE_W+:3*`LKB_SIDE_W] = pipe_side[`LKB_RD_LAT-1];
+  end
+
+  // Residue of each stored row, one cycle after the write, as lkb_opmem gives it
+  function automatic logic [15:0] word_fold(logic [31:0] w);
+    return 16'(longint'(w) % 65535);
+  endfunction
+
+  always @(posedge clk) begin
+    mem_wr_valid <= rst_n && wr_req;
+    mem_wr_chain <= wr_side[`LKB_SIDE_CHAIN];
+    mem_wr_res <= {
+      wr_side[1] ? word_fold(wr_data[63:32]) : 16'd0, wr_side[0] ? word_fold(wr_data[31:0]) : 16'd0
+    };
+  end
+
+  // Commit every operation whose end check passed, and note residue alarms
+  // with the count of op_end pulses seen when each was raised
+  int ends = 0;
+  int ends_ok = 0;
+  bit last_end_ok = 1'b0;
+  int resid_alarms = 0;
+  int resid_alarm_end = 0;
+  logic [`LKB_ALARM_W-1:0] last_resid_alarm;
+  always @(posedge clk) begin
+    commit <= 1'b0;
+    if (rst_n && op_end) begin
+      ends = ends + 1;
+      last_end_ok = op_end_ok;
+      if (op_end_ok) begin
+        ends_ok = ends_ok + 1;
+        commit <= 1'b1;
+        commit_chain <= op_end_chain;
+      end
+    end
+    if (rst_n && resid_alarm_valid) begin
+      resid_alarms = resid_alarms + 1;
+      last_resid_alarm = resid_alarm;
+      resid_alarm_end = ends;
+    end
   end
 
   always @(posedge clk) begin
@@ -193,8 +303,10 @@ module lkb_fadd_smoke_tb;
       for (int s = `LKB_RD_LAT - 1; s > 0; s--) begin
         pipe_valid[s] <= pipe_valid[s-1];
         pipe_data[s]  <= pipe_data[s-1];
+        pipe_side[s]  <= pipe_side[s-1];
       end
       pipe_valid[0] <= rd_req;
+      pipe_side[0] <= rd_side;
       for (int p = 0; p < 3; p++) begin
         pipe_data[0][p*64+:64] <= mem[rd_bank[p*3+:3]][rd_row[p*11+:11]];
         if (rd_req[p]) reads[p]++;
@@ -518,6 +630,198 @@ module lkb_fadd_smoke_tb;
     sb.check({name, " ready again"}, ready);
   endtask
 
+  task automatic flush_and_wait();
+    int waited = 0;
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    @(posedge clk);
+    while (!(idle && resid_idle) && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    sb.check("idle after flush", idle && resid_idle);
+  endtask
+
+  task automatic wait_end();
+    int guard = 0;
+    int seen = ends;
+    while (ends == seen && guard < WATCHDOG) begin
+      @(posedge clk);
+      guard++;
+    end
+    wait_cycles(2);
+  endtask
+
+  // N of a context enters MD by a COPY from HB, so that its slot has a tag
+  task automatic load_n(big_t n, int len_n, int ctx);
+    put(`LKB_BANK_HB, 1024, n, len_n);
+    while (tb_phase) @(posedge clk);
+    issue(descriptor(
+          `LKB_OP_COPY,
+          0,
+          ctx,
+          len_n,
+          0,
+          0,
+          len_n,
+          operand(
+              `LKB_BANK_HB, 1024, `LKB_SLOT_HB
+          ),
+          operand(
+              1, 0, `LKB_SLOT_HB
+          ),
+          operand(
+              `LKB_BANK_MD, ctx * 1024, `LKB_SLOT_MOD + 3 * ctx)
+          ));
+    wait_end();
+    sb.check("N loaded with its tag", last_end_ok);
+  endtask
+
+  // A vector operation with lkb_resid checking it. With fault set, one bit of
+  // the write register is flipped on the last row, after both lanes agreed, so
+  // only the residue prediction can see it.
+  task automatic checked_vector(string name, int opc, big_t a, big_t b, big_t n, int len_a,
+                                int len_b, int len_n, int len_d, int k, int ctx, bit fault);
+    big_t exp_d, got_d;
+    bit exp_lt, exp_eq, exp_neg;
+    int fadd_before, resid_before, ends_before, ok_before;
+    if (len_n > 0) load_n(n, len_n, ctx);
+    put(0, 64, a, len_a);
+    put(1, 128, b, len_b);
+    fadd_model::vector_op(opc, a, b, n, len_a, len_b, len_n, len_d, k, exp_d, exp_lt, exp_eq,
+                          exp_neg);
+    fadd_before  = alarms;
+    resid_before = resid_alarms;
+    ends_before  = ends;
+    ok_before    = ends_ok;
+    while (tb_phase) @(posedge clk);
+    issue(descriptor(
+          opc,
+          0,
+          ctx,
+          len_a,
+          len_b,
+          len_n,
+          len_d,
+          operand(
+              0, 64, `LKB_SLOT_HB
+          ),
+          operand(
+              1, (opc == `LKB_OP_POW2) ? k : 128, `LKB_SLOT_HB
+          ),
+          operand(
+              BANK_W2, 32, 9)
+          ));
+    if (fault) begin
+      logic [63:0] flipped;
+      while (!(wr_req && wr_side[`LKB_SIDE_LAST])) @(negedge clk);
+      flipped = dut.u_out.wr_data_reg ^ 64'h0000_0000_0000_0010;
+      force dut.u_out.wr_data_reg = flipped;
+      @(negedge clk);
+      release dut.u_out.wr_data_reg;
+    end
+    wait_end();
+    got_d = get(BANK_W2, 32, len_d);
+    if (fault) begin
+      sb.check({name, ": flipped write raises RES_MUL by op_end"},
+               resid_alarms > resid_before &&
+               last_resid_alarm[`LKB_AL_SRC] == `LKB_ASRC_RES_MUL &&
+               last_resid_alarm[5:0] == 6'd9 && last_resid_alarm[15:12] == 4'd2 &&
+               resid_alarm_end == ends_before + 1, $sformatf(
+               "%0d alarms, last %0h", resid_alarms - resid_before, last_resid_alarm));
+      sb.check({name, ": flipped write not committed"}, !last_end_ok && ends_ok == ok_before);
+      sb.check({name, ": lanes saw nothing"}, alarms == fadd_before);
+      flush_and_wait();
+    end else begin
+      sb.check({name, ": result"}, got_d == exp_d);
+      sb.check({name, ": op_end_ok and no alarm"},
+               last_end_ok && alarms == fadd_before && resid_alarms == resid_before, $sformatf(
+               "ok %0d, fadd %0d, resid %0d %0h", last_end_ok, alarms - fadd_before,
+               resid_alarms - resid_before, last_resid_alarm));
+    end
+  endtask
+
+  task automatic checked_all(bit fault);
+    big_t a, b, n, a_neg;
+    n = random_big(4) | 1;
+    n[127] = 1'b1;
+    a = random_big(4) % n;
+    b = random_big(4) % n;
+    a_neg = (fadd_model::mask(5) + 1 - (random_big(4) % n)) & fadd_model::mask(5);
+    checked_vector("ADD", `LKB_OP_ADD, random_big(4), random_big(3), '0, 4, 3, 0, 4, 0, 0, fault);
+    checked_vector("ADD carry out", `LKB_OP_ADD, fadd_model::mask(4), 1, '0, 4, 1, 0, 4, 0, 0,
+                   fault);
+    checked_vector("SUB borrow", `LKB_OP_SUB, b & fadd_model::mask(2), a, '0, 2, 4, 0, 4, 0, 0,
+                   fault);
+    checked_vector("DBL positive", `LKB_OP_DBL, a, '0, n, 5, 0, 4, 5, 0, 0, fault);
+    checked_vector("DBL negative", `LKB_OP_DBL, a_neg, '0, n, 5, 0, 4, 5, 0, 1, fault);
+    checked_vector("NORM negative", `LKB_OP_NORM, a_neg, '0, n, 5, 0, 4, 4, 0, 0, fault);
+    checked_vector("NORM positive", `LKB_OP_NORM, a, '0, n, 5, 0, 4, 4, 0, 0, fault);
+    checked_vector("CANON above", `LKB_OP_CANON, a + n, '0, n, 5, 0, 4, 4, 0, 0, fault);
+    checked_vector("CANON below", `LKB_OP_CANON, a, '0, n, 5, 0, 4, 4, 0, 2, fault);
+    checked_vector("MSUB", `LKB_OP_MSUB, a, b, n, 4, 4, 4, 4, 0, 0, fault);
+    checked_vector("MSUB swapped", `LKB_OP_MSUB, b, a, n, 4, 4, 4, 4, 0, 0, fault);
+    checked_vector("COPY", `LKB_OP_COPY, random_big(3), '0, '0, 3, 0, 0, 6, 0, 0, fault);
+    checked_vector("CLEAR", `LKB_OP_CLEAR, '0, '0, '0, 0, 0, 0, 5, 0, 0, fault);
+    checked_vector("POW2", `LKB_OP_POW2, '0, '0, '0, 0, 0, 0, 6, 133, 0, fault);
+  endtask
+
+  // One bit of a shared control register or flag is flipped while an
+  // operation runs and must raise FADD
+  task automatic flip_control(int which, string name);
+    int alarms_at_flip;
+    put(0, 64, random_big(8), 8);
+    put(1, 128, random_big(8), 8);
+    while (tb_phase) @(posedge clk);
+    issue(descriptor(
+          (which >= 16) ? `LKB_OP_CMP : `LKB_OP_ADD,
+          0,
+          0,
+          8,
+          8,
+          0,
+          8,
+          operand(
+              0, 64, `LKB_SLOT_HB
+          ),
+          operand(
+              1, 128, `LKB_SLOT_HB
+          ),
+          operand(
+              BANK_W2, 32, 9)
+          ));
+    wait_cycles(8);
+    alarms_at_flip = alarms;
+    @(negedge clk);
+    case (which)
+      0: dut.state_reg[1] = ~dut.state_reg[1];
+      1: dut.opc_reg[0] = ~dut.opc_reg[0];
+      2: dut.len_a_reg[1] = ~dut.len_a_reg[1];
+      3: dut.len_d_reg[0] = ~dut.len_d_reg[0];
+      4: dut.t_reg[2] = ~dut.t_reg[2];
+      5: dut.pass_reg = ~dut.pass_reg;
+      6: dut.cfg_words_reg[3] = ~dut.cfg_words_reg[3];
+      7: dut.cfg_write_reg = ~dut.cfg_write_reg;
+      8: dut.vec_word[1] = ~dut.vec_word[1];
+      9: dut.a_in = ~dut.a_in;
+      10: dut.dst_reg[7] = ~dut.dst_reg[7];
+      11: dut.src_b_reg[19] = ~dut.src_b_reg[19];
+      12: dut.chain_reg = ~dut.chain_reg;
+      13: dut.pend_valid_reg[1] = ~dut.pend_valid_reg[1];
+      14: dut.ctx_reg[0] = ~dut.ctx_reg[0];
+      15: dut.cfg_flag_word_reg[0] = ~dut.cfg_flag_word_reg[0];
+      16: dut.flag_lt_reg = ~dut.flag_lt_reg;
+      17: dut.flag_eq_reg = ~dut.flag_eq_reg;
+      18: dut.carry_flag_reg = ~dut.carry_flag_reg;
+      default: dut.sign_reg = ~dut.sign_reg;
+    endcase
+    wait_cycles(4);
+    sb.check({"flip of ", name, " raises FADD"},
+             alarms > alarms_at_flip && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD);
+    flush_and_wait();
+  endtask
+
   int unsigned seed;
 
   initial begin
@@ -657,6 +961,40 @@ module lkb_fadd_smoke_tb;
       run_vector("COPY after flush", `LKB_OP_COPY, random_big(4), '0, '0, 4, 0, 0, 4, 0, 0, 0,
                  cycles);
     end
+
+    // Residue prediction with lkb_resid: every vector opcode clean, then with
+    // its result flipped after the lanes
+    checked_all(0);
+    checked_all(1);
+    checked_all(0);
+
+    // Shared control registers and flags
+    begin
+      string names[20] = '{
+          "state_reg",
+          "opc_reg",
+          "len_a_reg",
+          "len_d_reg",
+          "t_reg",
+          "pass_reg",
+          "cfg_words_reg",
+          "cfg_write_reg",
+          "vec_word",
+          "a_in",
+          "dst_reg",
+          "src_b_reg",
+          "chain_reg",
+          "pend_valid_reg",
+          "ctx_reg",
+          "cfg_flag_word_reg",
+          "flag_lt_reg",
+          "flag_eq_reg",
+          "carry_flag_reg",
+          "sign_reg"
+      };
+      foreach (names[i]) flip_control(i, names[i]);
+    end
+    checked_all(0);
 
     sb.check("read phases", phase_errors == 0, $sformatf("%0d", phase_errors));
     sb.check("N read from MD", side_errors == 0);
