@@ -4,7 +4,7 @@ ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../../..)
 BUILD ?= $(ROOT)/build/opmem
 SIM := $(BUILD)/obj/lkb_opmem_tb
 SEED ?= 1
-TESTS := secded random ecc sweep clear host reset collision
+TESTS := secded random ecc sweep clear host reset collision wres
 
 RTL_DIR ?= $(ROOT)/rtl
 RTL := $(addprefix $(RTL_DIR)/,lkb_opmem.v lkb_bank.v lkb_sweep.v lkb_secded_enc.v \

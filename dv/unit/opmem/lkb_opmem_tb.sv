@@ -16,6 +16,10 @@ module lkb_opmem_tb;
 
   lkb_opmem_if bus (.clk(clk));
 
+  wire        wr_res_valid;
+  wire        wr_res_chain;
+  wire [31:0] wr_res;
+
   lkb_opmem u_dut (
       .clk             (clk),
       .rst_n           (bus.rst_n),
@@ -31,6 +35,9 @@ module lkb_opmem_tb;
       .wr_row          (bus.wr_row),
       .wr_data         (bus.wr_data),
       .wr_side         (bus.wr_side),
+      .wr_res_valid    (wr_res_valid),
+      .wr_res_chain    (wr_res_chain),
+      .wr_res          (wr_res),
       .host_req        (bus.host_req),
       .host_we         (bus.host_we),
       .host_row        (bus.host_row),
@@ -51,6 +58,46 @@ module lkb_opmem_tb;
       .alarm_valid     (bus.alarm_valid),
       .alarm           (bus.alarm)
   );
+
+  // Residue of every engine write, one cycle later, from the port's data.
+  // Cycles with a clear or the sweep running are left to the directed test,
+  // and wres_hold suspends the check while a test flips the encoder input.
+  function automatic logic [15:0] fold(logic [31:0] w);
+    return 16'(longint'(w) % 65535);
+  endfunction
+
+  function automatic logic [15:0] canon(logic [15:0] r);
+    return (r == 16'hFFFF) ? 16'h0000 : r;
+  endfunction
+
+  bit          wres_hold = 1'b0;
+  logic        exp_res_valid;
+  logic        exp_res_chain;
+  logic [31:0] exp_res;
+  logic        exp_res_skip;
+
+  always @(posedge clk) begin
+    if (!bus.rst_n) begin
+      exp_res_valid <= 1'b0;
+      exp_res_skip  <= 1'b1;
+    end else begin
+      exp_res_valid <= bus.wr_req;
+      exp_res_chain <= bus.wr_side[`LKB_SIDE_CHAIN];
+      exp_res[15:0] <= bus.wr_side[0] ? fold(bus.wr_data[31:0]) : 16'd0;
+      exp_res[31:16] <= bus.wr_side[1] ? fold(bus.wr_data[63:32]) : 16'd0;
+      exp_res_skip <= bus.sweep_busy || bus.clr_busy || bus.clr_req || wres_hold;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (bus.rst_n && !exp_res_skip && score != null) begin
+      if (wr_res_valid !== exp_res_valid) score.check(1'b0, "wr_res_valid follows wr_req");
+      else if (exp_res_valid)
+        score.check(wr_res_chain == exp_res_chain && canon(wr_res[15:0]) == exp_res[15:0] &&
+                        canon(wr_res[31:16]) == exp_res[31:16], $sformatf(
+                    "write residue %h, expected %h", wr_res, exp_res));
+    end
+  end
 
   // Stand-alone encoder and decoder for the code test
   word_t secded_data;
@@ -643,6 +690,68 @@ module lkb_opmem_tb;
     env.drain();
   endtask
 
+  // Write residue: a flip at the encoder input is stored with a clean code and
+  // shows only in wr_res, and a write that a slot clear displaces counts zero
+  task automatic test_wres();
+    row_t  value;
+    code_t stored;
+    word_t word;
+    int    row = 321;
+    env.traffic = 1'b1;
+    env.run(400);
+    env.traffic = 1'b0;
+    env.drain();
+
+    value = {$urandom, $urandom};
+    wres_hold = 1'b1;
+    force u_dut.write_data = value ^ 64'h0000_0000_0004_0000;
+    env.write_row(2, row, value);
+    @(posedge clk);
+    #1;
+    release u_dut.write_data;
+    score.check(wr_res_valid && canon(wr_res[15:0]) == fold(value[31:0] ^ 32'h0004_0000) &&
+                    canon(wr_res[15:0]) != fold(value[31:0]) &&
+                    canon(wr_res[31:16]) == fold(value[63:32]),
+                $sformatf("flipped encoder input: wr_res %h", wr_res));
+    env.run(3);
+    stored = peek(2, row, 0);
+    score.check(ref_decode(stored, word) == 0 && word == (value[31:0] ^ 32'h0004_0000),
+                "flipped word stored with a clean code");
+    // The reference model does not know of the flip
+    env.model.write(2, row, 2'b11, {value[63:32], value[31:0] ^ 32'h0004_0000});
+    wres_hold = 1'b0;
+
+    // Engine write into a bank that a slot clear holds. The bank checker sees
+    // the collision, and the reference model keeps the row's old value.
+    value = {$urandom, $urandom};
+    env.write_row(3, 900, value);
+    u_dut.u_opmem_chk.collision_expected = 1'b1;
+    env.clr_req  = 1'b1;
+    env.clr_bank = 3;
+    env.clr_row  = 40;
+    env.clr_rows = 4;
+    env.step();
+    wres_hold = 1'b1;
+    env.wr_req  = 1'b1;
+    env.wr_bank = 3;
+    env.wr_row  = 900;
+    env.wr_data = {$urandom | 32'h1, $urandom | 32'h1};
+    env.wr_side = '0;
+    env.wr_side[1:0] = 2'b11;
+    env.step();
+    @(posedge clk);
+    #1;
+    score.check(wr_res_valid && wr_res == 32'd0, $sformatf(
+                "displaced write: wr_res_valid %b, wr_res %h", wr_res_valid, wr_res));
+    env.model.write(3, 900, 2'b11, value);
+    while (env.exp_clear_busy) env.step();
+    wres_hold = 1'b0;
+    u_dut.u_opmem_chk.collision_expected = 1'b0;
+    score.check(u_dut.u_opmem_chk.collision_count == 1, "displaced write seen by the bank checker");
+    env.drain();
+    check_storage("write residue");
+  endtask
+
   initial begin
     score = new();
     env   = new(bus, score);
@@ -662,12 +771,13 @@ module lkb_opmem_tb;
       "reset":     test_reset();
       "collision": test_collision();
       "secded":    test_secded();
+      "wres":      test_wres();
       default:     score.check(1'b0, $sformatf("unknown test %s", test_name));
     endcase
 
     env.drain();
     env.check_counters("end");
-    if (test_name != "collision") begin
+    if (test_name != "collision" && test_name != "wres") begin
       score.check(u_dut.u_opmem_chk.collision_count == 0, "bank collision in a clean test");
     end
     finish();
