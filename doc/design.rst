@@ -149,6 +149,22 @@ engine read raises an ``ECC`` alarm naming the bank and word address, and the
 returned data is then undefined. On a host read it gives SLVERR and is counted
 in the uncorrectable counter, and it raises no alarm.
 
+Write residue
+~~~~~~~~~~~~~
+
+For every engine write request lkb_opmem returns, one cycle later, the
+residue modulo 2^16-1 of each of the two words as they leave the encoders
+(``wr_res_valid``, ``wr_res_chain``, ``wr_res``). The residue is taken from
+the data field of the codes, which is the data that the macros store. A word
+that the word mask leaves out, or a write that no bank took because the
+sweep or a slot clear held the bank, counts as zero. lkb_resid compares the
+sum of these rows with the write stream before the operation commits.
+
+The slot-clear writer and the sweep write a constant zero code and have no
+such check. A fault there can only leave a wrong value in a slot that nothing
+reads unchecked: the sweep leaves every tag invalid, and a cleared output
+slot never opens to the host.
+
 Slot clear
 ~~~~~~~~~~
 
@@ -418,6 +434,41 @@ An alarm (``FADD``) names the word index in ``word`` and the operation's D slot
 in the detail field. N' is computed bit-serially (64 steps of a shift and a
 conditional add), which takes a fixed 64-plus-read cycles.
 
+The lane compare cannot see a fault in what both lanes share, so that state
+is checked on its own in ``lkb_fadd_guard``:
+
+- The control registers that both lanes use (the copy of the descriptor, the
+  pass configuration, the state, pass and word counters, the pending array
+  results and the phase bit) carry one parity bit per byte. The parity is
+  predicted from the next values and compared every cycle.
+- The flags and branch bits (the sign of A, ``ge`` of CANON, the borrow of
+  MSUB, the carry flag, the zero accumulator, ``flag_lt``, ``flag_eq`` and
+  ``flag_neg``) are derived a second time from the check lane's carries and
+  sum, kept complemented, and compared with the unit's own copies every
+  cycle. A flush clears both copies.
+
+Either failure raises ``FADD`` naming the current word. CMP writes nothing,
+so it has no residue check, and this second derivation of its flags is what
+covers it. Note that a flip of the phase bit is detected but not repaired: the
+unit then reads on the wrong phase until reset, and the job ends in an abort.
+
+For the residue prediction in lkb_resid, lkb_fadd reports two values that are
+valid from ``done`` until the next issue:
+
+================  ==================================================================
+Output            Value
+================  ==================================================================
+``vec_branch``    The branch of the writing pass: the sign of A for DBL and NORM,
+                  ``ge`` (A >= N) for CANON, the borrow (A < B) for MSUB, otherwise 0
+``vec_high``      Residue of the sum words at and past ``len_d`` in the writing pass
+                  (computed but not written), plus the carries out of the last word
+                  (0 to 2, because MSUB adds three operands)
+================  ==================================================================
+
+The two lanes, the two N' engines and ``lkb_fadd_guard`` are modules of their
+own that synthesis must keep as separate hierarchies, so that no copy is
+merged with the logic that it checks.
+
 Residues (lkb_resid)
 --------------------
 
@@ -429,10 +480,63 @@ sums the q_i of each chain and checks at ``op_end``:
 - PROD: |A|·|B| = |D|; PRODNT: |A|·|B| + 1 = |D|;
 - every tag check of every stream of the operation.
 
-It also gives lkb_mmarray the tags of the B slot and of the context's Ñ slot
-for each chain (``ctx_res_b``, ``ctx_res_nt``), valid two cycles after the
-issue, for the per-pass check. Alarms are ``RES_MUL`` (end check, naming the D
-slot) and ``RES_TAG`` (naming the slot whose tag failed).
+- every vector operation other than CMP and NINV: the predicted residue of
+  D, below;
+- every operation that writes: the residue of its write stream, which becomes
+  the tag, equals the residue of the rows that lkb_opmem encoded.
+
+Vector operations are predicted from the residues of the operand streams on
+FADD_A, FADD_B and FADD_N, which are also tag-checked, and from ``vec_branch``
+(b) and ``vec_high`` (h) of lkb_fadd. A pass over W words computes
+V = P + Q + R + c_in, writes the low ``len_d`` words of V as D and leaves the
+rest in h. Every power of 2^16 is 1 modulo 2^16-1, so a word stream that is
+complemented over its W words has the negated residue, and a doubling that
+shifts out the top bit s has residue 2|A| - s. Hence:
+
+=========  =====================================================
+Opcode     Predicted \|D\| (modulo 2^16-1)
+=========  =====================================================
+ADD        \|A\| + \|B\| - h
+SUB        \|A\| - \|B\| + 1 - h
+DBL        2\|A\| - 1 + \|N\| - h if b, else 2\|A\| - \|N\| + 1 - h
+NORM       \|A\| + \|N\| - h if b, else \|A\| - h
+CANON      \|A\| - \|N\| + 1 - h if b, else \|A\| - h
+MSUB       \|A\| - \|B\| + 1 + \|N\| - h if b, else \|A\| - \|B\| + 1 - h
+COPY       \|A\| - h
+CLEAR      0
+POW2       2^(k mod 16) if k < 32·len_d, else 0
+=========  =====================================================
+
+For example, an ADD of two 4-word values that carries out of the top word has
+h = 1, and \|D\| = \|A\| + \|B\| - 1. In DBL a negative A has its sign
+shifted out, which is the -1 of the first form. The opcode, ``len_d`` and k of
+POW2 are lkb_resid's own copies from the issue, so an opcode fault in lkb_fadd
+does not move the prediction. The branch itself comes from lkb_fadd and is
+covered by ``lkb_fadd_guard``. A wrong word that leaves lkb_fadd after the lane
+compare (the check stage, the row packer or the write register) fails this
+check, and so does a wrong word in the unwritten part, which is safe.
+
+The write-path check compares the write stream as lkb_resid taps it at the
+port with the residue that lkb_opmem takes after its encoders. A flip between
+the port and the encoders, or an engine write that a bank did not take, fails
+the check before the commit, so the operation that produced the data is the
+one retried. Both sums have the same two-stage timing, so they are complete
+when the end check is taken.
+
+Alarms are ``RES_MUL`` (end check, naming the D slot) and ``RES_TAG`` (naming
+the slot whose tag failed). The detail field of ``RES_MUL`` gives the reason
+in bits 15:12 (1 product identity, 2 vector prediction, 3 write path) and the
+slot in bits 5:0.
+
+The 64 valid bits of the slot tags share one extended Hamming word (64 data
+and 8 check bits) that is decoded every cycle. Readers get the corrected bits,
+and a single error is written back in the next cycle. A double error makes
+every tag check fail (``RES_TAG`` on the next read) until the next
+``tags_clear``, because the valid bits can no longer be trusted.
+
+lkb_resid also gives lkb_mmarray the tags of the B slot and of the context's
+Ñ slot for each chain (``ctx_res_b``, ``ctx_res_nt``), valid two cycles after
+the issue, for the per-pass check.
 
 Sequencer (lkb_seq)
 -------------------

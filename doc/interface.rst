@@ -331,8 +331,8 @@ Code    Source      Check
 5       RING        Ring buffer parity
 6       FEED        Operand feed parity
 7       FIXBUS      Fix bus parity
-8       FADD        Vector unit carry chains or sum parity
-9       RES_MUL     End-of-multiplication residue check
+8       FADD        Vector unit lanes, sum parity, shared control or flags
+9       RES_MUL     End-of-operation residue check
 10      RES_TAG     Slot tag mismatch
 11      RES_CTX     Context residue check
 12      SEQ         Sequencer counters, state or operation count
