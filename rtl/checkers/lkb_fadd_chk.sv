@@ -23,6 +23,8 @@ module lkb_fadd_chk (
     input logic                     flag_lt,
     input logic                     flag_eq,
     input logic                     flag_neg,
+    input logic [   `LKB_RES_W-1:0] vec_high,
+    input logic                     vec_branch,
     input logic                     alarm_valid,
     input logic [ `LKB_ALARM_W-1:0] alarm,
     input logic                     phase,
@@ -103,6 +105,14 @@ module lkb_fadd_chk (
       {flag_lt, flag_eq, flag_neg}
   ));
 
+  // The prediction inputs of lkb_resid hold from done until the next operation
+  a_high_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE && $past(
+      state
+  ) == ST_IDLE |-> $stable(
+      {vec_high, vec_branch}
+  ));
+
   a_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) done |=> !done);
   a_alarm_source :
@@ -138,6 +148,8 @@ bind lkb_fadd lkb_fadd_chk u_fadd_chk (
     .flag_lt    (flag_lt),
     .flag_eq    (flag_eq),
     .flag_neg   (flag_neg),
+    .vec_high   (vec_high),
+    .vec_branch (vec_branch),
     .alarm_valid(alarm_valid),
     .alarm      (alarm),
     .phase      (phase_reg),

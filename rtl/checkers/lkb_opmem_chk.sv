@@ -12,6 +12,7 @@ module lkb_opmem_chk (
     input logic [`LKB_NUM_RD*`LKB_SIDE_W-1:0] rd_side_out,
     input logic                               wr_req,
     input logic [            `LKB_BANK_W-1:0] wr_bank,
+    input logic                               wr_res_valid,
     input logic                               host_req,
     input logic                               host_we,
     input logic                               host_gnt,
@@ -204,6 +205,10 @@ module lkb_opmem_chk (
       ecc_uncorr_count
   ));
 
+  // Every engine write request has its stored residue one cycle later
+  a_write_residue :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_res_valid == $past(wr_req));
+
 endmodule
 
 bind lkb_opmem lkb_opmem_chk u_opmem_chk (
@@ -216,6 +221,7 @@ bind lkb_opmem lkb_opmem_chk u_opmem_chk (
     .rd_side_out     (rd_side_out),
     .wr_req          (wr_req),
     .wr_bank         (wr_bank),
+    .wr_res_valid    (wr_res_valid),
     .host_req        (host_req),
     .host_we         (host_we),
     .host_gnt        (host_gnt),

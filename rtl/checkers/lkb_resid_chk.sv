@@ -60,6 +60,10 @@ module lkb_resid_chk (
   a_mul_alarm_at_end :
   assert property (@(posedge clk) disable iff (!rst_n)
       alarm_valid && alarm[`LKB_AL_SRC] == `LKB_ASRC_RES_MUL |-> op_end && !op_end_ok);
+  a_mul_reason :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alarm_valid && alarm[`LKB_AL_SRC] == `LKB_ASRC_RES_MUL |->
+      alarm[15:12] >= 4'd1 && alarm[15:12] <= 4'd3);
   a_alarm_source :
   assert property (@(posedge clk) disable iff (!rst_n)
       alarm_valid |-> alarm[`LKB_AL_SRC] == `LKB_ASRC_RES_MUL ||
