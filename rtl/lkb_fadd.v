@@ -1002,9 +1002,7 @@ module lkb_fadd (
     phase_next
   };
 
-  lkb_fadd_guard #(
-      .CTL_W(CTL_W)
-  ) u_guard (
+  lkb_fadd_guard u_guard (
       .clk(clk),
       .rst_n(rst_n),
       .flush(flush),

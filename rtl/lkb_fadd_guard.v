@@ -10,7 +10,11 @@
 // module is kept as its own hierarchy so that synthesis cannot merge it away.
 (* keep_hierarchy *)
 module lkb_fadd_guard #(
-    parameter CTL_W = 8
+    // Width of the control state listed in lkb_fadd, which passes no value so
+    // that the module keeps its plain name in synthesis
+    parameter CTL_W = 3 + 1 + (`LKB_LEN_W + 1) + 2 + 7 + `LKB_LEN_W + 4 + `LKB_OPC_W + 1 +
+        `LKB_CTX_W + 4 * `LKB_LEN_W + 3 * `LKB_OPND_W + 5 * `LKB_LEN_W + 3 + 2 * `LKB_OPC_W +
+        2 * `LKB_LEN_W + 2 * `LKB_OPND_W + 2 + `LKB_LEN_W + 1
 ) (
     input wire clk,
     input wire rst_n,
