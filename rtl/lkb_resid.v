@@ -319,8 +319,11 @@ module lkb_resid (
     end
   end
 
-  // Residue of the rows lkb_opmem encoded, second stage
+  // Residue of the rows lkb_opmem encoded, second stage. The rows arrive a
+  // cycle after the write port, so they are taken or dropped by the accept of
+  // that cycle, like the write stream.
   wire [RW-1:0] mem_row;
+  reg           mem_accept_reg;
   reg           mem2_valid_reg;
   reg           mem2_chain_reg;
   reg  [RW-1:0] mem2_row_reg;
@@ -333,11 +336,13 @@ module lkb_resid (
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
+      mem_accept_reg <= 1'b0;
       mem2_valid_reg <= 1'b0;
       mem2_chain_reg <= 1'b0;
       mem2_row_reg   <= {RW{1'b0}};
     end else begin
-      mem2_valid_reg <= mem_wr_valid && accept;
+      mem_accept_reg <= accept;
+      mem2_valid_reg <= mem_wr_valid && mem_accept_reg;
       mem2_chain_reg <= mem_wr_chain;
       mem2_row_reg   <= mem_row;
     end
