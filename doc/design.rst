@@ -487,11 +487,12 @@ sums the q_i of each chain and checks at ``op_end``:
 
 Vector operations are predicted from the residues of the operand streams on
 FADD_A, FADD_B and FADD_N, which are also tag-checked, and from ``vec_branch``
-(b) and ``vec_high`` (h) of lkb_fadd. A pass over W words computes
-V = P + Q + R + c_in, writes the low ``len_d`` words of V as D and leaves the
-rest in h. Every power of 2^16 is 1 modulo 2^16-1, so a word stream that is
-complemented over its W words has the negated residue, and a doubling that
-shifts out the top bit s has residue 2|A| - s. Hence:
+(b) and ``vec_high`` (h) of lkb_fadd. A pass over W words adds up to three
+word streams and a carry in, V = P + Q + R + c_in, writes the low ``len_d``
+words of V as D and leaves the rest in h. Every power of 2^16 is 1 modulo
+2^16-1, so a word stream that is complemented over its W words has the negated
+residue, and a doubling that shifts out the top bit s has residue 2\|A\| - s.
+Hence:
 
 =========  =====================================================
 Opcode     Predicted \|D\| (modulo 2^16-1)
