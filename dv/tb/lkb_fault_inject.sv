@@ -14,13 +14,85 @@ module lkb_fault_inject (
   wire op_retry = lkb_tb_top.dut.op_retry;
   wire cpl_valid = lkb_tb_top.dut.cpl_valid;
   wire seq_e_valid = lkb_tb_top.dut.rd_valid[`LKB_RD_SEQ_E];
+  wire op_commit = lkb_tb_top.dut.op_commit;
+  wire commit_chain = lkb_tb_top.dut.commit_chain;
+  wire op_abort = lkb_tb_top.dut.op_abort;
+  wire dp_flush = lkb_tb_top.dut.dp_flush;
+  wire wr_req = lkb_tb_top.dut.wr_req;
+  wire fadd_done = lkb_tb_top.dut.fadd_done;
+  wire fix_on = lkb_tb_top.dut.u_mmarray.fix_on_reg;
 
-  // Issue trace of the running job, and completions
+  // Operations issued and not yet committed, per chain (1 for a multiplication)
+  bit pending_mm[2][$];
+
+  function automatic int mm_in_flight();
+    int count = 0;
+    for (int chain = 0; chain < 2; chain++)
+    foreach (pending_mm[chain][i]) count += pending_mm[chain][i];
+    return count;
+  endfunction
+
+  // Issue trace of the running job with its timing, and completions
   always @(posedge clk) begin
-    if (tags_clear) lkb_fault_ctl::trace.delete();
-    if (op_issue) lkb_fault_ctl::trace.push_back(op_desc);
+    if (tags_clear) begin
+      lkb_fault_ctl::trace.delete();
+      lkb_fault_ctl::issue_cycle.delete();
+      lkb_fault_ctl::commit_cycle.delete();
+      lkb_fault_ctl::commit_chain.delete();
+      lkb_fault_ctl::mm_overlap = 0;
+      lkb_fault_ctl::mm_inflight_max = 0;
+    end
+    if (tags_clear || dp_flush || op_abort) begin
+      pending_mm[0].delete();
+      pending_mm[1].delete();
+    end
+    if (op_commit) begin
+      lkb_fault_ctl::commit_cycle.push_back(lkb_tb_top.ctl.cycle);
+      lkb_fault_ctl::commit_chain.push_back(commit_chain);
+      if (pending_mm[commit_chain].size() != 0) void'(pending_mm[commit_chain].pop_front());
+    end
+    if (op_issue) begin
+      bit is_mm = op_desc[`LKB_OP_CODE] == `LKB_OP_MM;
+      lkb_fault_ctl::trace.push_back(op_desc);
+      lkb_fault_ctl::issue_cycle.push_back(lkb_tb_top.ctl.cycle);
+      if (is_mm && mm_in_flight() != 0) lkb_fault_ctl::mm_overlap++;
+      pending_mm[op_desc[`LKB_OP_CHAIN]].push_back(is_mm);
+      if (mm_in_flight() > lkb_fault_ctl::mm_inflight_max)
+        lkb_fault_ctl::mm_inflight_max = mm_in_flight();
+    end
     if (cpl_valid) lkb_fault_ctl::completions++;
   end
+
+  // One issue with its len_b field forced, seen by every unit that snoops the issue
+  logic [`LKB_OP_W-1:0] forced_desc;
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (!lkb_fault_ctl::force_len_b || lkb_fault_ctl::len_b_forced || !op_issue) continue;
+      if (lkb_fault_ctl::trace.size() != lkb_fault_ctl::at_issue) continue;
+      forced_desc = op_desc;
+      forced_desc[`LKB_OP_LEN_B] = lkb_fault_ctl::len_b_value;
+      force lkb_tb_top.dut.op_desc = forced_desc;
+      lkb_fault_ctl::len_b_forced = 1;
+      lkb_fault_ctl::fired_cycle = lkb_tb_top.ctl.cycle;
+      lkb_fault_ctl::fired = 1;
+      @(negedge clk);
+      release lkb_tb_top.dut.op_desc;
+    end
+  end
+
+  // Code change of one data bit: the SECDED code is affine, so enc(d ^ e) = enc(d) ^ enc(e) ^ enc(0)
+  logic [`LKB_WORD_W-1:0] data_bit;
+  wire  [`LKB_CODE_W-1:0] data_bit_code;
+  wire  [`LKB_CODE_W-1:0] zero_code;
+  lkb_secded_enc u_bit_enc (
+      .data(data_bit),
+      .code(data_bit_code)
+  );
+  lkb_secded_enc u_zero_enc (
+      .data({`LKB_WORD_W{1'b0}}),
+      .code(zero_code)
+  );
 
   // Whether a flip of this target can still change something now
   function automatic bit live(lkb_fault_target target);
@@ -40,7 +112,23 @@ module lkb_fault_inject (
           lkb_tb_top.dut.u_mmarray.iter_reg + 8'd1 < lkb_tb_top.dut.u_mmarray.iters_reg;
       FI_BANK_WE: return writing_bank() >= 0 && bank_write(writing_bank()) [target.index];
       FI_BANK_ROW: return writing_bank() >= 0;
-      FI_FADD_DST, FI_FADD_PEND_DST: return lkb_tb_top.dut.wr_req;
+      FI_BANK_DATA:
+      return writing_bank() >= 0 && (lkb_fault_ctl::bank_filter < 0 ||
+                                     writing_bank() == lkb_fault_ctl::bank_filter) &&
+          bank_write(
+          writing_bank()
+      ) [target.index/`LKB_WORD_W];
+      FI_FADD_DST, FI_FADD_PEND_DST, FI_FADD_WDATA: return wr_req;
+      FI_FADD_FLAG_EQ: return fadd_done;
+      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.pass_reg;
+      FI_PE_FIX_PREV: begin
+        case (target.pe)
+          0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_on_reg;
+          1: return lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_on_reg;
+          2: return lkb_tb_top.dut.u_mmarray.g_pe[2].u_pe.fix_on_reg;
+          default: return lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_on_reg;
+        endcase
+      end
       default: return 1;
     endcase
   endfunction
@@ -81,8 +169,28 @@ module lkb_fault_inject (
       FI_FADD_PEND_DST: return lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b];
       FI_SEQ_EA: return lkb_tb_top.dut.u_seq.ea_reg[target.pe][b];
       FI_SEQ_TAB: return lkb_tb_top.dut.u_seq.tab_reg[b];
-      FI_SEQ_LEN: return lkb_tb_top.dut.u_seq.u_len.s_reg[b];
+      FI_SEQ_LEN: begin
+        case (target.pe)
+          0: return lkb_tb_top.dut.u_seq.u_len.s_reg[b];
+          1: return lkb_tb_top.dut.u_seq.u_len.s_b_reg[b];
+          2: return lkb_tb_top.dut.u_seq.u_len.nwe_reg[b];
+          default: return lkb_tb_top.dut.u_seq.u_len.sp_reg[b];
+        endcase
+      end
       FI_TAG_CODE: return lkb_tb_top.dut.u_resid.u_tags.code_reg[b];
+      FI_TAG_VALID: return lkb_tb_top.dut.u_resid.u_tags.valid_reg[b];
+      FI_FADD_WDATA: return lkb_tb_top.dut.u_fadd.u_out.wr_data_reg[b];
+      FI_FADD_FLAG_EQ: return lkb_tb_top.dut.u_fadd.flag_eq_reg;
+      FI_FADD_OPC: return lkb_tb_top.dut.u_fadd.opc_reg[b];
+      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.ge_reg;
+      FI_PE_FIX_PREV: begin
+        case (target.pe)
+          0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_reg[b];
+          1: return lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_prev_reg[b];
+          2: return lkb_tb_top.dut.u_mmarray.g_pe[2].u_pe.fix_prev_reg[b];
+          default: return lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_prev_reg[b];
+        endcase
+      end
       FI_BANK_WE: return writing_bank() >= 0 && bank_write(writing_bank()) [b];
       FI_BANK_ROW: return writing_bank() >= 0 && bank_row(writing_bank()) [b];
       default: return 0;
@@ -128,10 +236,53 @@ module lkb_fault_inject (
       FI_FADD_PEND_DST: lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b] <= value;
       FI_SEQ_EA: lkb_tb_top.dut.u_seq.ea_reg[target.pe][b] <= value;
       FI_SEQ_TAB: lkb_tb_top.dut.u_seq.tab_reg[b] <= value;
-      FI_SEQ_LEN: lkb_tb_top.dut.u_seq.u_len.s_reg[b] <= value;
+      FI_SEQ_LEN: begin
+        case (target.pe)
+          0: lkb_tb_top.dut.u_seq.u_len.s_reg[b] <= value;
+          1: lkb_tb_top.dut.u_seq.u_len.s_b_reg[b] <= value;
+          2: lkb_tb_top.dut.u_seq.u_len.nwe_reg[b] <= value;
+          default: lkb_tb_top.dut.u_seq.u_len.sp_reg[b] <= value;
+        endcase
+      end
       FI_TAG_CODE: lkb_tb_top.dut.u_resid.u_tags.code_reg[b] <= value;
+      FI_TAG_VALID: lkb_tb_top.dut.u_resid.u_tags.valid_reg[b] <= value;
+      FI_FADD_WDATA: lkb_tb_top.dut.u_fadd.u_out.wr_data_reg[b] <= value;
+      FI_FADD_FLAG_EQ: lkb_tb_top.dut.u_fadd.flag_eq_reg <= value;
+      FI_FADD_OPC: lkb_tb_top.dut.u_fadd.opc_reg[b] <= value;
+      FI_FADD_GE: lkb_tb_top.dut.u_fadd.ge_reg <= value;
+      FI_PE_FIX_PREV: poke_fix_prev(target, value);
       FI_BANK_WE, FI_BANK_ROW: poke_bank(target, value);
+      FI_BANK_DATA: poke_bank_data(target);
       default: ;
+    endcase
+  endtask
+
+  // The fix operand of one PE with its parity kept, so that the register
+  // parity check cannot see the fault and only a check of the arithmetic can
+  task automatic poke_fix_prev(lkb_fault_target target, bit value);
+    int b = target.index;
+    if (peek(target) == value) return;
+    case (target.pe)
+      0: begin
+        lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_reg[b] <= value;
+        lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_par_reg <=
+            !lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_par_reg;
+      end
+      1: begin
+        lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_prev_reg[b] <= value;
+        lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_prev_par_reg <=
+            !lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_prev_par_reg;
+      end
+      2: begin
+        lkb_tb_top.dut.u_mmarray.g_pe[2].u_pe.fix_prev_reg[b] <= value;
+        lkb_tb_top.dut.u_mmarray.g_pe[2].u_pe.fix_prev_par_reg <=
+            !lkb_tb_top.dut.u_mmarray.g_pe[2].u_pe.fix_prev_par_reg;
+      end
+      default: begin
+        lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_prev_reg[b] <= value;
+        lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_prev_par_reg <=
+            !lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_prev_par_reg;
+      end
     endcase
   endtask
 
@@ -158,6 +309,19 @@ module lkb_fault_inject (
       4: return lkb_tb_top.dut.u_opmem.g_bank[4].u_bank.row_reg;
       5: return lkb_tb_top.dut.u_opmem.g_bank[5].u_bank.row_reg;
       6: return lkb_tb_top.dut.u_opmem.g_bank[6].u_bank.row_reg;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit [2*`LKB_CODE_W-1:0] bank_code(int bank);
+    case (bank)
+      0: return lkb_tb_top.dut.u_opmem.g_bank[0].u_bank.code_reg;
+      1: return lkb_tb_top.dut.u_opmem.g_bank[1].u_bank.code_reg;
+      2: return lkb_tb_top.dut.u_opmem.g_bank[2].u_bank.code_reg;
+      3: return lkb_tb_top.dut.u_opmem.g_bank[3].u_bank.code_reg;
+      4: return lkb_tb_top.dut.u_opmem.g_bank[4].u_bank.code_reg;
+      5: return lkb_tb_top.dut.u_opmem.g_bank[5].u_bank.code_reg;
+      6: return lkb_tb_top.dut.u_opmem.g_bank[6].u_bank.code_reg;
       default: return 0;
     endcase
   endfunction
@@ -206,6 +370,24 @@ module lkb_fault_inject (
           lkb_tb_top.dut.u_opmem.g_bank[6].u_bank.write_reg[b] <= value;
         else lkb_tb_top.dut.u_opmem.g_bank[6].u_bank.row_reg[b] <= value;
       end
+      default: ;
+    endcase
+  endtask
+
+  // A data bit of the row being written, re-encoded, as if it flipped before
+  // the SECDED encoder. Index 0 to 31 is the even word, 32 to 63 the odd one.
+  task automatic poke_bank_data(lkb_fault_target target);
+    int word = target.index / `LKB_WORD_W;
+    bit [2*`LKB_CODE_W-1:0] code = bank_code(writing_bank());
+    code[word*`LKB_CODE_W+:`LKB_CODE_W] ^= data_bit_code ^ zero_code;
+    case (writing_bank())
+      0: lkb_tb_top.dut.u_opmem.g_bank[0].u_bank.code_reg <= code;
+      1: lkb_tb_top.dut.u_opmem.g_bank[1].u_bank.code_reg <= code;
+      2: lkb_tb_top.dut.u_opmem.g_bank[2].u_bank.code_reg <= code;
+      3: lkb_tb_top.dut.u_opmem.g_bank[3].u_bank.code_reg <= code;
+      4: lkb_tb_top.dut.u_opmem.g_bank[4].u_bank.code_reg <= code;
+      5: lkb_tb_top.dut.u_opmem.g_bank[5].u_bank.code_reg <= code;
+      6: lkb_tb_top.dut.u_opmem.g_bank[6].u_bank.code_reg <= code;
       default: ;
     endcase
   endtask
@@ -268,6 +450,11 @@ module lkb_fault_inject (
     lkb_fault_target first = lkb_fault_ctl::first;
     int seen = 0;
     bit ok;
+    data_bit = `LKB_WORD_W'(1) << (first.index % `LKB_WORD_W);
+    if (lkb_fault_ctl::every_fix) begin
+      run_every_fix(first);
+      return;
+    end
     if (lkb_fault_ctl::at_issue >= 0) begin
       forever begin
         @(posedge clk);
@@ -292,13 +479,14 @@ module lkb_fault_inject (
       lkb_fault_ctl::fired_cycle = lkb_tb_top.ctl.cycle;
       lkb_fault_ctl::fired = 1;
       while (lkb_fault_ctl::armed) begin
-        poke(first, lkb_fault_ctl::stuck_value);
+        if (!lkb_fault_ctl::stuck_when_live || live(first)) poke(first, lkb_fault_ctl::stuck_value);
         if (lkb_fault_ctl::hold_second) poke(lkb_fault_ctl::second, lkb_fault_ctl::second_value);
         @(negedge clk);
       end
       return;
     end
     poke(first, !peek(first));
+    if (lkb_fault_ctl::second_now) poke(lkb_fault_ctl::second, !peek(lkb_fault_ctl::second));
     lkb_fault_ctl::fired_cycle = lkb_tb_top.ctl.cycle;
     lkb_fault_ctl::fired = 1;
     if (lkb_fault_ctl::second_flip) begin
@@ -313,6 +501,23 @@ module lkb_fault_inject (
       end
     end
     lkb_fault_ctl::armed = 0;
+  endtask
+
+  // The same word of every fix pass, for as long as the plan stays armed
+  task automatic run_every_fix(lkb_fault_target target);
+    int cycle_in_pass = -1;
+    while (lkb_fault_ctl::armed) begin
+      @(negedge clk);
+      if (!fix_on) begin
+        cycle_in_pass = -1;
+        continue;
+      end
+      cycle_in_pass++;
+      if (cycle_in_pass != lkb_fault_ctl::fix_offset) continue;
+      poke(target, !peek(target));
+      if (!lkb_fault_ctl::fired) lkb_fault_ctl::fired_cycle = lkb_tb_top.ctl.cycle;
+      lkb_fault_ctl::fired = 1;
+    end
   endtask
 
   initial begin

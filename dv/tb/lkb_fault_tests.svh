@@ -16,10 +16,18 @@ typedef enum int {
   FI_SEQ_LEN,
   FI_TAG_CODE,
   FI_BANK_WE,
-  FI_BANK_ROW
+  FI_BANK_ROW,
+  FI_BANK_DATA,
+  FI_PE_FIX_PREV,
+  FI_TAG_VALID,
+  FI_FADD_WDATA,
+  FI_FADD_FLAG_EQ,
+  FI_FADD_OPC,
+  FI_FADD_GE
 } lkb_fault_kind;
 
-// pe also selects the element of an array register (the exponent rows)
+// pe also selects the element of an array register (the exponent rows) or,
+// for FI_SEQ_LEN, the length register (0 s, 1 its copy, 2 exponent windows, 3 s_p)
 typedef struct {
   lkb_fault_kind kind;
   int pe;
@@ -48,6 +56,27 @@ class lkb_fault_ctl;
 
   static bit hold_second;
   static bit second_value;
+  static bit second_now;
+
+  // Stuck-at applied only while the target is live, and flips at one word of every fix pass
+  static bit stuck_when_live;
+  static bit every_fix;
+  static int fix_offset;
+
+  // Bank of FI_BANK_DATA, -1 for any
+  static int bank_filter = -1;
+
+  // len_b forced on one issue
+  static bit force_len_b;
+  static bit [`LKB_LEN_W-1:0] len_b_value;
+  static bit len_b_forced;
+
+  // Issue and commit times of the running job, and multiplications in flight
+  static longint unsigned issue_cycle[$];
+  static longint unsigned commit_cycle[$];
+  static bit commit_chain[$];
+  static int mm_overlap;
+  static int mm_inflight_max;
   static bit scan_request;
   static bit learn_zero;
   static bit [`LKB_CODE_W-1:0] zero_code;
@@ -68,6 +97,14 @@ class lkb_fault_ctl;
     second = '{FI_NONE, 0, 0};
     hold_second = 0;
     second_value = 0;
+    second_now = 0;
+    stuck_when_live = 0;
+    every_fix = 0;
+    fix_offset = 0;
+    bank_filter = -1;
+    force_len_b = 0;
+    len_b_value = 0;
+    len_b_forced = 0;
   endfunction
 endclass
 
@@ -124,10 +161,15 @@ class lkb_fault_tests extends lkb_tests;
     end
   endfunction
 
+  // The verification of RSA_CRT builds a table of its own after the output
+  // write, which does not count here
   function int last_table_write();
     int found = -1;
-    foreach (ops[i])
-    if (ops[i].dst_slot >= `LKB_SLOT_TAB0 && ops[i].dst_slot < `LKB_SLOT_MOD) found = i;
+    int output_write = first_output_write();
+    foreach (ops[i]) begin
+      if (output_write >= 0 && i >= output_write) break;
+      if (ops[i].dst_slot >= `LKB_SLOT_TAB0 && ops[i].dst_slot < `LKB_SLOT_MOD) found = i;
+    end
     return found;
   endfunction
 
@@ -178,6 +220,30 @@ class lkb_fault_tests extends lkb_tests;
       count++;
     end
     return -1;
+  endfunction
+
+  // The n-th (from 0) operation with an opcode at or after an issue index, and the last one
+  function int nth_opcode_after(int start, bit [`LKB_OPC_W-1:0] opcode, int n);
+    int count = 0;
+    for (int i = (start < 0 ? 0 : start); i < ops.size(); i++) begin
+      if (ops[i].opcode != opcode) continue;
+      if (count == n) return i;
+      count++;
+    end
+    return -1;
+  endfunction
+
+  function int last_opcode(bit [`LKB_OPC_W-1:0] opcode);
+    int found = -1;
+    foreach (ops[i]) if (ops[i].opcode == opcode) found = i;
+    return found;
+  endfunction
+
+  // How often one exact descriptor was issued
+  function int issue_count(bit [`LKB_OP_W-1:0] trace[$], bit [`LKB_OP_W-1:0] desc);
+    int count = 0;
+    foreach (trace[i]) if (trace[i] == desc) count++;
+    return count;
   endfunction
 
   function bit found(int index, string what);
@@ -612,12 +678,14 @@ class lkb_fault_tests extends lkb_tests;
     show_log("R1");
   endtask
 
-  // R2: exponent row after its read, and a job length register
+  // R2: exponent row after its read, and a job length register. A single
+  // flip of job state is corrected or rolled back, so the length flip must
+  // end in a correct result.
   task test_r2(bit length);
     lkb_key modulus = modulus_key(128, 64);
     lkb_job faulted;
     bit [63:0] entries[$];
-    bit [7:0] allowed[$] = '{`LKB_STAT_FAULT};
+    bit [7:0] allowed[$];
     int at_issue;
     string what = length ? "R2 job length register" : "R2 exponent row";
     env.start();
@@ -628,6 +696,7 @@ class lkb_fault_tests extends lkb_tests;
     if (!found(at_issue, "exponentiation multiplication")) return;
     if (length) arm_flip(target(FI_SEQ_LEN, 0, 0), at_issue, 5);
     else begin
+      allowed.push_back(`LKB_STAT_FAULT);
       // The exponent row is read once, before the first window
       arm_flip(target(FI_SEQ_EA, 0, 9), -1, 2);
       lkb_fault_ctl::after_e_read = 1;
@@ -637,8 +706,10 @@ class lkb_fault_tests extends lkb_tests;
     expect_fired(what);
     disarm();
     read_log(entries);
-    if (length)
+    if (length) begin
       lkb_report::check(entries.size() != 0, "R2: job length register flip raised no alarm");
+      expect_regs_after(what, 0, 0);
+    end
     show_log(what);
   endtask
 
@@ -853,6 +924,358 @@ class lkb_fault_tests extends lkb_tests;
     for (int slot = 0; slot < 4; slot++) env.read_output(slot, 4, "after the reset");
   endtask
 
+  // Fixes of the detection holes
+
+  // Error log entries of one job, by its tag
+  task read_job_log(lkb_job job, output bit [63:0] entries[$]);
+    bit [63:0] all[$];
+    read_log(all);
+    entries.delete();
+    foreach (all[i]) if (all[i][`LKB_ELOG_TAG] == job.tag) entries.push_back(all[i]);
+  endtask
+
+  task show_job_log(string what, lkb_job job);
+    bit [63:0] entries[$];
+    read_job_log(job, entries);
+    $display("%s: %0d error log entries for tag 0x%04x", what, entries.size(), job.tag);
+    foreach (entries[i])
+      $display(
+          "  source %0d action %0d chain %0d PE %0d word %0d iter %0d detail 0x%04x",
+          entries[i][`LKB_ELOG_SRC],
+          entries[i][`LKB_ELOG_ACT],
+          entries[i][`LKB_ELOG_CHAIN],
+          entries[i][`LKB_ELOG_PE],
+          entries[i][`LKB_ELOG_WORD],
+          entries[i][`LKB_ELOG_ITER],
+          entries[i][`LKB_ELOG_DETAIL]
+      );
+  endtask
+
+  // Recovered by retry: OK with the model's result (the scoreboard), retried,
+  // no abort and nothing retired
+  task expect_recovery(string what, lkb_job faulted, int aborts_before, int min_retries = 1);
+    bit [63:0] entries[$];
+    bit [31:0] retired;
+    int retries;
+    int aborts;
+    read_job_log(faulted, entries);
+    retries = count_action(entries, `LKB_ACT_RETRY) + count_action(entries, `LKB_ACT_ROLLBACK);
+    lkb_report::check(faulted.status == `LKB_STAT_OK, $sformatf(
+                      "%s: status 0x%02x, a recovery with status OK expected", what, faulted.status
+                      ));
+    lkb_report::check(retries >= min_retries, $sformatf(
+                      "%s: %0d RETRY or ROLLBACK entries in the error log, at least %0d expected",
+                      what,
+                      retries,
+                      min_retries
+                      ));
+    lkb_report::check(count_action(entries, `LKB_ACT_RETIRE) == 0 && count_action(
+                      entries, `LKB_ACT_ABORT) == 0, {what, ": retire or abort entry"});
+    abort_count(aborts);
+    lkb_report::check(aborts == aborts_before, $sformatf(
+                      "%s: ABORT_COUNT went from %0d to %0d", what, aborts_before, aborts));
+    env.read_reg(`LKB_REG_RETIRED, retired);
+    lkb_report::check(retired == 0, $sformatf("%s: RETIRED 0x%08x", what, retired));
+    show_job_log(what, faulted);
+  endtask
+
+  function bit log_has_source(bit [63:0] entries[$], bit [3:0] source);
+    foreach (entries[i]) if (entries[i][`LKB_ELOG_SRC] == source) return 1;
+    return 0;
+  endfunction
+
+  // Aborts seen so far, so that each case of a test can check its own
+  task abort_count(output int count);
+    bit [31:0] data;
+    env.read_reg(`LKB_REG_ABORT_COUNT, data);
+    count = int'(data[7:0]);
+  endtask
+
+  // A permanent fix-bus fault at the same word of every try aborts and
+  // never retires the PE that runs the fix pass
+  task test_fixbus_perm();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_job faulted;
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$] = '{`LKB_STAT_FAULT};
+    string what = "fix bus bit 5 flipped at word 3 of every fix pass";
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    arm_flip(target(FI_FIX_WORD, 0, 5), -1, 0);
+    lkb_fault_ctl::every_fix = 1;
+    lkb_fault_ctl::fix_offset = 3;
+    faulted = exp_job(modulus, 0);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    read_log(entries);
+    lkb_report::check(log_has_source(entries, `LKB_ASRC_FIXBUS), {what, ": no FIXBUS entry"});
+    lkb_report::check(count_action(entries, `LKB_ACT_RETIRE) == 0, {what, ": a PE was retired"});
+    expect_regs_after(what, faulted.status == `LKB_STAT_FAULT ? 1 : 0, 0);
+    show_log(what);
+    env.run_one(job(`LKB_JOB_MONTMUL, modulus, 0, 1));
+    env.expect_reg(`LKB_REG_RETIRED, 32'hFFFF_FFFF, 0, "RETIRED after the fix bus fault");
+  endtask
+
+  // A PE that fails only in its fix passes is retired, and the job and the
+  // later ones are correct with the fault still present
+  task test_fixpass_pe();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_job faulted;
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$];
+    bit retired = 0;
+    string what = "fix operand bit 4 of PE 2 stuck at 1 in fix passes";
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    arm_stuck(target(FI_PE_FIX_PREV, 2, 4), 1, -1, 0);
+    lkb_fault_ctl::stuck_when_live = 1;
+    faulted = exp_job(modulus, 0);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    read_log(entries);
+    foreach (entries[i])
+      if (entries[i][`LKB_ELOG_ACT] == `LKB_ACT_RETIRE && entries[i][`LKB_ELOG_PE] == 2)
+        retired = 1;
+    lkb_report::check(retired, {what, ": no RETIRE entry naming PE 2"});
+    expect_regs_after(what, 0, 32'h4);
+    show_log(what);
+    run_faulted(exp_job(modulus, 1), allowed, "MODEXP after the fix-pass retirement");
+    run_faulted(job(`LKB_JOB_MONTMUL, modulus, 0, 2), allowed,
+                "MONTMUL after the fix-pass retirement");
+    disarm();
+    expect_regs_after("jobs after the fix-pass retirement", 0, 32'h4);
+  endtask
+
+  task len_case(lkb_job faulted, lkb_fault_target first, int at_issue, string what);
+    bit [7:0] allowed[$];
+    int aborts;
+    abort_count(aborts);
+    arm_flip(first, at_issue, 5);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    expect_recovery(what, faulted, aborts, 0);
+  endtask
+
+  // Single flips of the job lengths are corrected or rolled back; a double
+  // flip of one length ends in FAULT with nothing released
+  task test_len_flip();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_key signer = key("0256_a");
+    lkb_job faulted;
+    bit [7:0] allowed[$];
+    int exp_point;
+    int crt_point;
+    int aborts;
+    int aborts_after;
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    env.load_key(signer, 1);
+    run_clean(crt_job(signer, 1, 0, signer.m));
+    crt_point = nth_ctx_mm_after(last_table_write() + 1, `LKB_CTX_Q, 4);
+    run_clean(exp_job(modulus, 0));
+    exp_point = nth_mm_after(last_table_write() + 1, 6);
+    if (!found(exp_point, "exponentiation") || !found(crt_point, "q chain exponentiation")) return;
+
+    // Single flips, each a job of its own
+    len_case(exp_job(modulus, 1), target(FI_SEQ_LEN, 1, 0), exp_point, "copy of s, bit 0");
+    len_case(exp_job(modulus, 2), target(FI_SEQ_LEN, 2, 1), exp_point,
+             "exponent window count, bit 1");
+    len_case(crt_job(signer, 1, 3, rand_below(signer.n)), target(FI_SEQ_LEN, 3, 0), crt_point,
+             "s_p during RSA_CRT, bit 0");
+
+    // Double flip of s: FAULT, the output region stays closed
+    abort_count(aborts);
+    arm_flip(target(FI_SEQ_LEN, 0, 0), exp_point, 5);
+    lkb_fault_ctl::second = target(FI_SEQ_LEN, 0, 1);
+    lkb_fault_ctl::second_now = 1;
+    faulted = exp_job(modulus, 0);
+    prepare(faulted);
+    faulted.exp_status = `LKB_STAT_FAULT;
+    env.submit_ok(faulted);
+    finish(faulted, allowed, "s, bits 0 and 1");
+    expect_fired("s, bits 0 and 1");
+    disarm();
+    abort_count(aborts_after);
+    lkb_report::check(aborts_after == aborts + 1, $sformatf(
+                      "s, bits 0 and 1: ABORT_COUNT went from %0d to %0d", aborts, aborts_after));
+    show_job_log("s, bits 0 and 1", faulted);
+
+    // Both copies flipped alike agree with each other; the job may recover
+    // or fault but must never release a wrong value
+    allowed = '{`LKB_STAT_FAULT};
+    arm_flip(target(FI_SEQ_LEN, 0, 0), exp_point, 5);
+    lkb_fault_ctl::second = target(FI_SEQ_LEN, 1, 0);
+    lkb_fault_ctl::second_now = 1;
+    faulted = exp_job(modulus, 1);
+    run_faulted(faulted, allowed, "s and its copy, bit 0 of both");
+    expect_fired("s and its copy, bit 0 of both");
+    disarm();
+    show_job_log("s and its copy, bit 0 of both", faulted);
+    env.run_one(exp_job(modulus, 2));
+  endtask
+
+  // A flipped slot-tag valid bit is corrected
+  task test_tagvalid_flip();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_job faulted;
+    bit [7:0] allowed[$];
+    int at_issue;
+    int slots[$] = '{int'(`LKB_SLOT_MOD), int'(`LKB_SLOT_TAB0) + 5};
+    string names[$] = '{"valid bit of the N slot", "valid bit of table entry 5"};
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+    at_issue = nth_mm_after(last_table_write() + 1, 0);
+    if (!found(at_issue, "first multiplication after the precompute")) return;
+    foreach (slots[i]) begin
+      int aborts;
+      abort_count(aborts);
+      arm_flip(target(FI_TAG_VALID, 0, slots[i]), at_issue, 1);
+      faulted = exp_job(modulus, i + 1);
+      run_faulted(faulted, allowed, names[i]);
+      expect_fired(names[i]);
+      disarm();
+      expect_recovery(names[i], faulted, aborts, 0);
+    end
+  endtask
+
+  // A flip between the engine write port and the SECDED encoder: the
+  // producing operation is retried and the job is correct
+  task wrpath_case(lkb_job faulted, int at_issue, int bit_index, string what);
+    bit [`LKB_OP_W-1:0] clean_trace[$] = lkb_fault_ctl::trace;
+    bit [`LKB_OP_W-1:0] producer;
+    bit [7:0] allowed[$];
+    int aborts;
+    if (!found(at_issue, what)) return;
+    abort_count(aborts);
+    producer = clean_trace[at_issue];
+    arm_flip(target(FI_BANK_DATA, 0, bit_index), at_issue, 4);
+    lkb_fault_ctl::bank_filter = int'(ops[at_issue].dst_bank);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    expect_recovery(what, faulted, aborts);
+    lkb_report::check(issue_count(lkb_fault_ctl::trace, producer) > issue_count(
+                      clean_trace, producer), $sformatf(
+                      "%s: the producing operation (issue %0d, bank %0d slot %0d) was issued %0d times, %0d in the clean job",
+                      what,
+                      at_issue,
+                      ops[at_issue].dst_bank,
+                      ops[at_issue].dst_slot,
+                      issue_count(
+                          lkb_fault_ctl::trace, producer
+                      ),
+                      issue_count(
+                          clean_trace, producer
+                      )
+                      ));
+  endtask
+
+  task test_wrpath_flip();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_key signer = key("0256_a");
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    env.load_key(signer, 1);
+    run_clean(exp_job(modulus, 0));
+    wrpath_case(exp_job(modulus, 1), nth_mm_after(last_table_write() + 1, 4), 37,
+                "write data bit 37 of a MODEXP product");
+    run_clean(crt_job(signer, 1, 0, signer.m));
+    wrpath_case(crt_job(signer, 1, 2, rand_below(signer.n)), nth_ctx_mm_after(
+                last_table_write() + 1, `LKB_CTX_Q, 3), 6, "write data bit 6 of a q chain product");
+  endtask
+
+  // A transient fault in the result of every vector operation class is caught
+  // before commit and retried
+  task vec_case(lkb_job faulted, lkb_fault_target first, int at_issue, int delay, string what);
+    bit [7:0] allowed[$];
+    int aborts;
+    if (!found(at_issue, what)) return;
+    abort_count(aborts);
+    arm_flip(first, at_issue, delay);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    expect_recovery(what, faulted, aborts);
+  endtask
+
+  task test_vec_faults();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_key signer = key("0256_a");
+    int garner;
+    env.start();
+    env.probe_percent = 0;
+    env.load_key(modulus, 0);
+    env.load_key(signer, 1);
+    run_clean(exp_job(modulus, 0));
+    vec_case(exp_job(modulus, 1), target(FI_FADD_WDATA, 0, 3), last_opcode(`LKB_OP_CANON), 0,
+             "CANON result bit 3");
+    vec_case(exp_job(modulus, 2), target(FI_FADD_FLAG_EQ, 0, 0), last_opcode(`LKB_OP_CMP), 0,
+             "CMP flag_eq at the release compare");
+    vec_case(exp_job(modulus, 3), target(FI_FADD_WDATA, 0, 40), nth_opcode_after(0, `LKB_OP_DBL, 2),
+             0, "setup DBL result bit 40");
+    run_clean(crt_job(signer, 1, 0, signer.m));
+    garner = last_opcode(`LKB_OP_MSUB);
+    vec_case(crt_job(signer, 1, 1, rand_below(signer.n)), target(FI_FADD_WDATA, 0, 9), garner, 0,
+             "Garner MSUB result bit 9");
+    vec_case(crt_job(signer, 1, 2, rand_below(signer.n)), target(FI_FADD_WDATA, 0, 50),
+             nth_opcode_after(garner, `LKB_OP_ADD, 0), 0, "Garner ADD result bit 50");
+  endtask
+
+  // A flip in control state that both lkb_fadd lanes share
+  task test_fadd_ctl();
+    lkb_key modulus = modulus_key(128, 64);
+    env.start();
+    env.probe_percent = 0;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+    vec_case(exp_job(modulus, 1), target(FI_FADD_OPC, 0, 1), nth_opcode_after(0, `LKB_OP_DBL, 2), 6,
+             "opcode bit 1 in a setup DBL");
+    vec_case(exp_job(modulus, 2), target(FI_FADD_GE, 0, 0), last_opcode(`LKB_OP_CANON), 0,
+             "compare result between the CANON passes");
+  endtask
+
+  // An MM issued with len_b out of range raises ARR_CTL
+  task test_mm_lenb();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_job faulted;
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$] = '{`LKB_STAT_FAULT};
+    bit [`LKB_LEN_W-1:0] values[$];
+    int at_issue;
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+    at_issue = nth_mm_after(last_table_write() + 1, 2);
+    if (!found(at_issue, "exponentiation multiplication")) return;
+
+    // Zero, one word past the s+1 words that B < 2N allows, and far out; the
+    // last one overruns the array's feed FIFO if it is not refused
+    values = '{0, `LKB_LEN_W'(words_of(modulus.nbits) + 2), 8'hFF};
+    foreach (values[i]) begin
+      string what = $sformatf("MM issued with len_b %0d", values[i]);
+      arm_flip(target(FI_NONE, 0, 0), at_issue, 0);
+      lkb_fault_ctl::armed = 0;
+      lkb_fault_ctl::force_len_b = 1;
+      lkb_fault_ctl::len_b_value = values[i];
+      faulted = exp_job(modulus, i + 1);
+      run_faulted(faulted, allowed, what);
+      lkb_report::check(lkb_fault_ctl::len_b_forced, {what, ": the issue was never forced"});
+      lkb_fault_ctl::force_len_b = 0;
+      read_job_log(faulted, entries);
+      lkb_report::check(log_has_source(entries, `LKB_ASRC_ARR_CTL), {what, ": no ARR_CTL entry"});
+      show_job_log(what, faulted);
+    end
+  endtask
+
   task run(string name);
     case (name)
       "transient_precompute": test_transient("precompute");
@@ -875,6 +1298,14 @@ class lkb_fault_tests extends lkb_tests;
       "selects": test_selects();
       "selects_crt": test_selects_crt();
       "reset_sweep": test_reset_sweep();
+      "fixbus_perm": test_fixbus_perm();
+      "fixpass_pe": test_fixpass_pe();
+      "len_flip": test_len_flip();
+      "tagvalid_flip": test_tagvalid_flip();
+      "wrpath_flip": test_wrpath_flip();
+      "vec_faults": test_vec_faults();
+      "fadd_ctl": test_fadd_ctl();
+      "mm_lenb": test_mm_lenb();
       default: super.run(name);
     endcase
   endtask

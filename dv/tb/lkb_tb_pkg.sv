@@ -65,5 +65,6 @@ package lkb_tb_pkg;
   `include "lkb_env.svh"
   `include "lkb_tests.svh"
   `include "lkb_fault_tests.svh"
+  `include "lkb_perf_tests.svh"
 
 endpackage

@@ -132,7 +132,7 @@ module lkb_tb_top;
 
   initial begin
     lkb_env env;
-    lkb_fault_tests tests;
+    lkb_perf_tests tests;
     automatic string test_name = "crt";
     automatic string cases_dir = "dv/tests/cases";
     automatic int seed = 1;

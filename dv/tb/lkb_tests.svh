@@ -65,6 +65,11 @@ class lkb_tests;
                       "target %s: %0d cycles over the limit of %0d", name, value, limit));
   endtask
 
+  // Same check, for subclasses where target names a fault target
+  task cycle_target(string name, longint unsigned value, longint unsigned limit);
+    target(name, value, limit);
+  endtask
+
   // A target counts only on a job that completed OK
   task unmeasured(string name, lkb_job failed);
     $display("target %s %s: not measured, the job ended with status 0x%02x",
