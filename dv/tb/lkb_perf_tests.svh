@@ -51,6 +51,7 @@ class lkb_perf_tests extends lkb_fault_tests;
   task report_pairs(string name, int pair_budget);
     longint unsigned starts[$];
     longint unsigned gaps[$];
+    longint unsigned offsets[$];
     longint unsigned latency_sum = 0;
     int latency_count = 0;
     int first;
@@ -64,6 +65,17 @@ class lkb_perf_tests extends lkb_fault_tests;
     end
     for (int i = 1; i < starts.size(); i++) gaps.push_back(starts[i] - starts[i-1]);
     gaps.sort();
+
+    // Start of each q chain multiplication after the p chain one before it
+    for (int i = first, p_start = -1; i < last_p; i++) begin
+      if (!ops[i].is_mm()) continue;
+      if (ops[i].ctx == `LKB_CTX_P) p_start = i;
+      else if (ops[i].ctx == `LKB_CTX_Q && p_start >= 0) begin
+        offsets.push_back(lkb_fault_ctl::issue_cycle[i] - lkb_fault_ctl::issue_cycle[p_start]);
+        p_start = -1;
+      end
+    end
+    offsets.sort();
 
     // Issue to commit of each p chain multiplication, commits in issue order per chain
     begin
@@ -84,6 +96,14 @@ class lkb_perf_tests extends lkb_fault_tests;
     $display(
         "measured %s %s: %0d multiplications issued while another was in flight, at most %0d in flight",
         lkb_report::target_name, name, lkb_fault_ctl::mm_overlap, lkb_fault_ctl::mm_inflight_max);
+    if (offsets.size() != 0)
+      $display(
+          "measured %s %s: q chain multiplication starts %0d cycles after the p chain one (median of %0d)",
+          lkb_report::target_name,
+          name,
+          offsets[offsets.size()/2],
+          offsets.size()
+      );
     if (latency_count != 0)
       $display(
           "measured %s %s: p chain multiplication, issue to commit, %0d cycles on average",
@@ -188,8 +208,8 @@ class lkb_perf_tests extends lkb_fault_tests;
     case (name)
       "rsa2048": test_rsa_timed("RSA-2048 CRT", "2048", 360_000, 214, 0);
       "rsa4096": test_rsa_timed("RSA-4096 CRT", "4096", 1_450_000, 418, 0);
-      "rsa2048_retired": test_rsa_timed("RSA-2048 CRT, one PE retired", "2048", 720_000, 214, 1);
-      "rsa4096_retired": test_rsa_timed("RSA-4096 CRT, one PE retired", "4096", 2_900_000, 418, 1);
+      "rsa2048_retired": test_rsa_timed("RSA-2048 CRT, one PE retired", "2048", 720_000, 0, 1);
+      "rsa4096_retired": test_rsa_timed("RSA-4096 CRT, one PE retired", "4096", 2_900_000, 0, 1);
       "mul_retired": test_mul_retired();
       "crt": begin
         super.run(name);
