@@ -116,11 +116,11 @@ class lkb_perf_tests extends lkb_fault_tests;
       return;
     end
     if (pair_budget > 0)
-      cycle_target($sformatf("%s CRT pair (median of %0d)", name, gaps.size()), gaps[gaps.size()/2],
-                   pair_budget);
+      cycle_target($sformatf("%s, p and q multiplication pair (median of %0d)", name, gaps.size()),
+                   gaps[gaps.size()/2], pair_budget);
     else
       $display(
-          "measured %s %s CRT pair: %0d cycles (median of %0d)",
+          "measured %s %s, p and q multiplication pair: %0d cycles (median of %0d)",
           lkb_report::target_name,
           name,
           gaps[gaps.size()/2],
