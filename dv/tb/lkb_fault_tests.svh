@@ -239,11 +239,16 @@ class lkb_fault_tests extends lkb_tests;
     return found;
   endfunction
 
-  // How often one exact descriptor was issued
-  function int issue_count(bit [`LKB_OP_W-1:0] trace[$], bit [`LKB_OP_W-1:0] desc);
-    int count = 0;
-    foreach (trace[i]) if (trace[i] == desc) count++;
-    return count;
+  // Whether an operation is issued again where the faulted trace first
+  // leaves the clean one. Three issues are allowed for, because a flush
+  // re-issues the other chain's operation as well.
+  function bit retried_first(bit [`LKB_OP_W-1:0] clean[$], bit [`LKB_OP_W-1:0] faulted[$],
+                             bit [`LKB_OP_W-1:0] desc);
+    int split = 0;
+    while (split < clean.size() && split < faulted.size() && clean[split] == faulted[split])
+    split++;
+    for (int i = split; i < split + 3 && i < faulted.size(); i++) if (faulted[i] == desc) return 1;
+    return 0;
   endfunction
 
   function bit found(int index, string what);
@@ -1161,19 +1166,12 @@ class lkb_fault_tests extends lkb_tests;
     expect_fired(what);
     disarm();
     expect_recovery(what, faulted, aborts);
-    lkb_report::check(issue_count(lkb_fault_ctl::trace, producer) > issue_count(
-                      clean_trace, producer), $sformatf(
-                      "%s: the producing operation (issue %0d, bank %0d slot %0d) was issued %0d times, %0d in the clean job",
+    lkb_report::check(retried_first(clean_trace, lkb_fault_ctl::trace, producer), $sformatf(
+                      "%s: the producing operation (issue %0d, bank %0d slot %0d) is not issued again where the faulted trace leaves the clean one",
                       what,
                       at_issue,
                       ops[at_issue].dst_bank,
-                      ops[at_issue].dst_slot,
-                      issue_count(
-                          lkb_fault_ctl::trace, producer
-                      ),
-                      issue_count(
-                          clean_trace, producer
-                      )
+                      ops[at_issue].dst_slot
                       ));
   endtask
 
