@@ -1255,9 +1255,10 @@ class lkb_fault_tests extends lkb_tests;
     at_issue = nth_mm_after(last_table_write() + 1, 2);
     if (!found(at_issue, "exponentiation multiplication")) return;
 
-    // Zero, one word past the s+1 words that B < 2N allows, and far out; the
-    // last one overruns the array's feed FIFO if it is not refused
-    values = '{0, `LKB_LEN_W'(words_of(modulus.nbits) + 2), 8'hFF};
+    // Zero, one past the longest length any operand may have (MAX_WORDS + 2),
+    // and far out. The last one overruns the array's feed FIFO if it is not
+    // refused.
+    values = '{0, `LKB_LEN_W'(env.max_words + 3), 8'hFF};
     foreach (values[i]) begin
       string what = $sformatf("MM issued with len_b %0d", values[i]);
       arm_flip(target(FI_NONE, 0, 0), at_issue, 0);
