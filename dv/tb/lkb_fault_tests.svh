@@ -241,7 +241,8 @@ class lkb_fault_tests extends lkb_tests;
 
   // Whether an operation is issued again where the faulted trace first
   // leaves the clean one. Three issues are allowed for, because a flush
-  // re-issues the other chain's operation as well.
+  // re-issues the other chain's operation as well. Both jobs must use the
+  // same I/O slot, whose address is part of the descriptors.
   function bit retried_first(bit [`LKB_OP_W-1:0] clean[$], bit [`LKB_OP_W-1:0] faulted[$],
                              bit [`LKB_OP_W-1:0] desc);
     int split = 0;
@@ -1183,10 +1184,10 @@ class lkb_fault_tests extends lkb_tests;
     env.load_key(modulus, 0);
     env.load_key(signer, 1);
     run_clean(exp_job(modulus, 0));
-    wrpath_case(exp_job(modulus, 1), nth_mm_after(last_table_write() + 1, 4), 37,
+    wrpath_case(exp_job(modulus, 0), nth_mm_after(last_table_write() + 1, 4), 37,
                 "write data bit 37 of a MODEXP product");
     run_clean(crt_job(signer, 1, 0, signer.m));
-    wrpath_case(crt_job(signer, 1, 2, rand_below(signer.n)), nth_ctx_mm_after(
+    wrpath_case(crt_job(signer, 1, 0, rand_below(signer.n)), nth_ctx_mm_after(
                 last_table_write() + 1, `LKB_CTX_Q, 3), 6, "write data bit 6 of a q chain product");
   endtask
 
