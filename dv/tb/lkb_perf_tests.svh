@@ -192,18 +192,6 @@ class lkb_perf_tests extends lkb_fault_tests;
     disarm();
   endtask
 
-  // RSA_CRT in the reduced build: pair period and overlap, printed only,
-  // because the budget table has no figure for four PEs
-  task crt_pairs(string name);
-    lkb_key signer = key({name, "_a"});
-    lkb_job signing;
-    signer.blind(64);
-    env.load_key(signer, 0);
-    signing = crt_job(signer, 0, 0, signer.m);
-    env.run_one(signing);
-    if (signing.status == `LKB_STAT_OK) report_pairs({"RSA_CRT ", name}, 0);
-  endtask
-
   task run(string name);
     case (name)
       "rsa2048": test_rsa_timed("RSA-2048 CRT", "2048", 360_000, 214, 0);
@@ -211,9 +199,11 @@ class lkb_perf_tests extends lkb_fault_tests;
       "rsa2048_retired": test_rsa_timed("RSA-2048 CRT, one PE retired", "2048", 720_000, 0, 1);
       "rsa4096_retired": test_rsa_timed("RSA-4096 CRT, one PE retired", "4096", 2_900_000, 0, 1);
       "mul_retired": test_mul_retired();
+      // Pair period and overlap of the last job (a 512-bit key), printed only,
+      // because the budget table has no figure for four PEs
       "crt": begin
         super.run(name);
-        crt_pairs("0512");
+        report_pairs("RSA_CRT 0512", 0);
       end
       default: super.run(name);
     endcase
