@@ -11,8 +11,9 @@ stat = os.path.join(work, "reports", "asap7", design, "base", "synth_stat.txt")
 netlist = os.path.join(work, "results", "asap7", design, "base", "1_2_yosys.v")
 timing = os.path.join(work, "timing.txt")
 groups = timing + ".groups"
+failing_file = timing + ".failing"
 
-for path in (stat, netlist, timing, groups):
+for path in (stat, netlist, timing, groups, failing_file):
     if not os.path.exists(path):
         print(f"synthesis report missing: {path}")
         sys.exit(1)
@@ -100,6 +101,17 @@ for line in open(groups):
         sys.exit(1)
     rows.append((float(fields[0]), fields[1], fields[2], fields[3]))
 
+failing_ends = []
+for line in open(failing_file):
+    fields = line.rstrip("\n").split("\t")
+    if len(fields) != 2:
+        print(f"unparsed line in {failing_file}: {line.strip()}")
+        sys.exit(1)
+    failing_ends.append(fields[1])
+if len(failing_ends) != int(values["failing_endpoints"]):
+    print(f"{failing_file} lists {len(failing_ends)} endpoints, {timing} counts {values['failing_endpoints'].strip()}")
+    sys.exit(1)
+
 # Units are the instances in the design module
 top_units = {}
 for child, inst in children.get(design, []):
@@ -136,17 +148,17 @@ def cells_of(unit):
 
 
 print()
-print(f"{'unit':<32}{'cells':>10}{'worst ps':>10}{'failing groups':>16}  worst path")
+print(f"{'unit':<32}{'cells':>10}{'worst ps':>10}{'failing ends':>14}  worst path")
 labels = {unit for unit, _ in top_units.values()} | {design} | ({pe_label} if pe_label else set())
 for unit in sorted(labels):
     mine = [row for row in rows if unit_of(row[3]) == unit]
     cells = cells_of(unit)
     if not mine:
-        print(f"{unit:<32}{cells:>10}{'-':>10}{0:>16}  no timed endpoint")
+        print(f"{unit:<32}{cells:>10}{'-':>10}{0:>14}  no timed endpoint")
         continue
     worst = mine[0]
-    failing = sum(1 for row in mine if row[0] < 0)
-    print(f"{unit:<32}{cells:>10}{worst[0]:>10.1f}{failing:>16}  {worst[2]} -> {worst[3]}")
+    failing = sum(1 for end in failing_ends if unit_of(end) == unit)
+    print(f"{unit:<32}{cells:>10}{worst[0]:>10.1f}{failing:>14}  {worst[2]} -> {worst[3]}")
 if pe_label:
     print("(the lkb_mmarray row counts its PEs, its slack excludes their registers)")
 
@@ -169,8 +181,8 @@ if "macros" in values:
 
 for mode, text in (("none", "no PE retired"), ("four", "PEs 8 to 11 retired")):
     if f"mode_{mode}_wns_ps" in values:
-        print(f"mode {text}: worst slack {values['mode_' + mode + '_wns_ps'].strip()} ps, "
-              f"{values['mode_' + mode + '_failing_endpoints'].strip()} endpoints failing, "
+        print(f"mode {text} (report only): worst slack {values['mode_' + mode + '_wns_ps'].strip()} ps, "
+              f"total negative slack {values['mode_' + mode + '_tns_ps'].strip()} ps, "
               f"{values['mode_' + mode + '_path'].strip()}")
 
 print()

@@ -20,6 +20,14 @@ export SYNTH_HIERARCHICAL = 1
 # synthesized once.
 export SYNTH_SLANG_ARGS = --disable-instance-caching=false
 
+# Duplicates and checkers must not be merged with the logic they check, so
+# every module in the keep rows of syn/redundancy.txt stays a hierarchy of its
+# own. syn/keep.tcl finds them under their slang names and also stops the FSM
+# pass from re-encoding any register. The stock SYNTH_KEEP_MODULES needs the
+# exact slang name, which differs between make synth and make synth-pe.
+export SYN_KEEP_MODULES
+export SYNTH_CANONICALIZE_TCL = $(SYN_KEEP_TCL)
+
 # Two arrays are meant to be flops and logic, not macros: the sequencer's
 # microcode table (128 x 52, a constant ROM) and the array's ring buffer
 # (75 x 67), which is written and read in the same cycle. Both are above the

@@ -33,16 +33,19 @@ set ends [find_timing_paths -path_delay max -group_path_count 10000000 \
 # Worst path end of every register group
 array set worst {}
 set failing 0
+set fail_fh [open $report.failing w]
 foreach path_end $ends {
   set slack [get_property $path_end slack]
   if {$slack < 0} {
     incr failing
+    puts $fail_fh [format "%.1f\t%s" $slack [get_full_name [get_property $path_end endpoint]]]
   }
   set key [endpoint_group [get_full_name [get_property $path_end endpoint]]]
   if {![info exists worst($key)] || $slack < [get_property $worst($key) slack]} {
     set worst($key) $path_end
   }
 }
+close $fail_fh
 set endpoint_count [llength $ends]
 
 # One line per register group, worst first: slack, group, start, end
@@ -131,11 +134,12 @@ if {[llength $macros] > 0} {
   }
 }
 
-# Retirement modes. lkb_fmgr changes retired_mask only while the array is
-# idle and retires at most four PEs, so a bypass chain through more than four
-# PEs cannot occur. The run above still times the full chain. These two runs
-# hold the retired pins constant: no PE retired, and PEs 8 to 11 retired, the
-# longest legal chain.
+# Retirement modes, a report only. lkb_fmgr changes retired_mask only while
+# the array is idle and retires at most four PEs, so these runs hold the
+# retired pins constant: no PE retired, and PEs 8 to 11 retired. With the
+# combinational bypass they show the chains that can occur. With the
+# registered bypass no path crosses a PE and the plain run above is the
+# sign-off. Only the worst path of each mode is found, to keep them cheap.
 set retired_pins [get_pins -hierarchical -quiet *u_pe/retired]
 if {[llength $retired_pins] > 0} {
   foreach {mode retired_list} {none {} four {8 9 10 11}} {
@@ -148,29 +152,15 @@ if {[llength $retired_pins] > 0} {
       }
       set_case_analysis $value $pin
     }
-    set mode_ends [find_timing_paths -path_delay max -group_path_count 10000000 \
-      -endpoint_path_count 1 -unique_paths_to_endpoint]
-    set mode_failing 0
-    set mode_worst {}
-    foreach path_end $mode_ends {
-      set slack [get_property $path_end slack]
-      if {$slack < 0} {
-        incr mode_failing
-      }
-      if {$mode_worst eq {} || $slack < [lindex $mode_worst 0]} {
-        set mode_worst [list $slack [get_full_name [get_property $path_end startpoint]] \
-          [get_full_name [get_property $path_end endpoint]] $path_end]
-      }
-    }
+    set path_end [lindex [find_timing_paths -path_delay max] 0]
     set fh [open $report a]
-    puts $fh "mode_${mode}_wns_ps [format %.1f [lindex $mode_worst 0]]"
-    puts $fh "mode_${mode}_failing_endpoints $mode_failing"
-    puts $fh "mode_${mode}_path [lindex $mode_worst 1] -> [lindex $mode_worst 2]"
+    puts $fh "mode_${mode}_wns_ps [format %.1f [get_property $path_end slack]]"
+    puts $fh "mode_${mode}_tns_ps [sta::format_time [sta::total_negative_slack_cmd max] 3]"
+    puts $fh "mode_${mode}_path [get_full_name [get_property $path_end startpoint]] -> [get_full_name [get_property $path_end endpoint]]"
     close $fh
     sta::redirect_file_append_begin $report.paths
-    sta::report_path_ends [list [lindex $mode_worst 3]]
+    sta::report_path_ends [list $path_end]
     sta::redirect_file_end
-    unset mode_ends mode_worst
   }
   foreach pin $retired_pins {
     unset_case_analysis $pin

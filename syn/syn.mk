@@ -10,6 +10,8 @@ SYN_WC_LIBS = $(SYN_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(SYN_LIB_DIR)/fakeram7_2048x39.lib
 SYN_TOP_FILES = $(addprefix $(abspath .)/,$(shell grep -E '^rtl/' rtl/lkb_full.f | grep -v '/models/'))
+SYN_TABLE := $(abspath syn/redundancy.txt)
+SYN_KEEP = $(shell awk '$$1 == "keep" {print $$2}' $(SYN_TABLE))
 
 .PHONY: synth synth-pe
 
@@ -20,15 +22,22 @@ synth-pe: SYN_DESIGN = lkb_mmpe
 synth-pe: SYN_FILES = $(SYN_TOP_FILES)
 synth-pe: SYN_SDC = $(abspath syn/constraint_pe.sdc)
 
+# Every run starts from a clean work folder, because the flow does not see
+# changes to the keep list. The netlist check runs even when timing fails.
 synth synth-pe:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(SYN_WORK)/$(SYN_DESIGN)
 	mkdir -p $(SYN_WORK)/$(SYN_DESIGN)
 	$(MAKE) -C $(SYN_WORK)/$(SYN_DESIGN) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK)/$(SYN_DESIGN) \
 	  SYN_DESIGN=$(SYN_DESIGN) SYN_FILES="$(SYN_FILES)" SYN_RTL=$(SYN_RTL) \
-	  SYN_SDC=$(SYN_SDC) NUM_CORES=$(JOBS) synth
+	  SYN_SDC=$(SYN_SDC) SYN_KEEP_MODULES="$(SYN_KEEP)" SYN_KEEP_TCL=$(abspath syn/keep.tcl) \
+	  NUM_CORES=$(JOBS) synth
+	status=0; \
 	NETLIST=$(SYN_WORK)/$(SYN_DESIGN)/results/asap7/$(SYN_DESIGN)/base/1_2_yosys.v \
 	  TOP=$(SYN_DESIGN) SDC=$(SYN_SDC) LIBS="$(SYN_WC_LIBS)" \
 	  REPORT=$(SYN_WORK)/$(SYN_DESIGN)/timing.txt \
-	  sta -no_init -exit $(abspath syn/sta.tcl)
-	python3 scripts/syn_report.py $(SYN_WORK)/$(SYN_DESIGN)
+	  sta -no_init -exit $(abspath syn/sta.tcl) || status=1; \
+	python3 scripts/syn_report.py $(SYN_WORK)/$(SYN_DESIGN) || status=1; \
+	python3 scripts/syn_check.py $(SYN_WORK)/$(SYN_DESIGN) $(SYN_TABLE) $(SYN_WC_LIBS) || status=1; \
+	exit $$status
