@@ -13,25 +13,32 @@ SYN_TOP_FILES = $(addprefix $(abspath .)/,$(shell grep -E '^rtl/' rtl/lkb_full.f
 SYN_TABLE := $(abspath syn/redundancy.txt)
 SYN_KEEP = $(shell awk '$$1 == "keep" {print $$2}' $(SYN_TABLE))
 
-.PHONY: synth synth-pe
+SYN_REDUCED_DEFINES = $(patsubst +define+%,-D %,$(shell grep -E '^\+define\+' rtl/lkb_reduced.f))
+
+.PHONY: synth synth-pe synth-reduced
 
 synth: SYN_DESIGN = lkb_top
 synth: SYN_FILES = $(SYN_TOP_FILES)
 synth: SYN_SDC = $(abspath syn/constraint.sdc)
+synth-reduced: SYN_DESIGN = lkb_top
+synth-reduced: SYN_FILES = $(SYN_TOP_FILES)
+synth-reduced: SYN_SDC = $(abspath syn/constraint.sdc)
+synth-reduced: SYN_DEFINES = $(SYN_REDUCED_DEFINES)
+synth-reduced: SYN_WORK := $(abspath $(BUILD))/syn-reduced
 synth-pe: SYN_DESIGN = lkb_mmpe
 synth-pe: SYN_FILES = $(SYN_TOP_FILES)
 synth-pe: SYN_SDC = $(abspath syn/constraint_pe.sdc)
 
 # Every run starts from a clean work folder, because the flow does not see
 # changes to the keep list. The netlist check runs even when timing fails.
-synth synth-pe:
+synth synth-pe synth-reduced:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	rm -rf $(SYN_WORK)/$(SYN_DESIGN)
 	mkdir -p $(SYN_WORK)/$(SYN_DESIGN)
 	$(MAKE) -C $(SYN_WORK)/$(SYN_DESIGN) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK)/$(SYN_DESIGN) \
 	  SYN_DESIGN=$(SYN_DESIGN) SYN_FILES="$(SYN_FILES)" SYN_RTL=$(SYN_RTL) \
-	  SYN_SDC=$(SYN_SDC) SYN_KEEP_MODULES="$(SYN_KEEP)" SYN_KEEP_TCL=$(abspath syn/keep.tcl) \
+	  SYN_SDC=$(SYN_SDC) SYN_DEFINES="$(SYN_DEFINES)" SYN_KEEP_MODULES="$(SYN_KEEP)" SYN_KEEP_TCL=$(abspath syn/keep.tcl) \
 	  NUM_CORES=$(JOBS) synth
 	status=0; \
 	NETLIST=$(SYN_WORK)/$(SYN_DESIGN)/results/asap7/$(SYN_DESIGN)/base/1_2_yosys.v \
