@@ -26,8 +26,8 @@ Target                    What it does
                           way to run the netlist check on the whole hierarchy.
 ``make synth``            Synthesizes ``lkb_top`` at full size (32 PEs, MAX_WORDS
                           128) with ``syn/constraint.sdc`` and times it. On the
-                          previous RTL it took 22 minutes of synthesis and 10
-                          of timing.
+                          previous RTL it took 22 minutes of synthesis and
+                          10 minutes of timing.
 ========================  ==========================================================
 
 The targets need ``FLOW_HOME``. They write into ``build/syn/<design>/`` (the
@@ -173,43 +173,50 @@ sign-off. Only the worst path of each mode is searched, so they cost little.
 Results
 -------
 
-The figures below were measured on the current RTL. Timing before placement
-has no wire delay and an ideal clock, and hold is not checked.
+Timing before placement has no wire delay and an ideal clock, and hold is not
+checked.
 
 One PE (``make synth-pe``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+This PE drives its link and operand outputs from its own registers and has
+the fix-bus check (``err_fix``).
+
 =====================  =======  ======================================================
 Part                   Cells    Contents
 =====================  =======  ======================================================
-lkb_mmpe, own logic    15,606   Control, resolve adder, residue check, registers
+lkb_mmpe, own logic    15,005   Control, resolve adder, residue check, registers
 u_prod_tree            39,949   Both 32x32 partial-product arrays, 64-row 3:2 tree
 u_acc_tree              1,601   Six-input accumulate tree
 u_hi_tree               1,087   Five-input tree of the carried high part
 u_qadd_dup                532   Second quotient adder
-Total                  58,775
+Total                  58,174
 =====================  =======  ======================================================
 
 ===================  ======================  =========  ================================
 Stage                Worst endpoint          Slack ps   Start of the worst path
 ===================  ======================  =========  ================================
-Checks               ``err_word``              -201.4   ``fix_on_reg``
-Accumulate           ``out_acc_reg``           +158.7   ``link_carry_reg``
-Checks               ``err_qadd``              +165.7   ``fix_f_reg``
-Checks               ``err_csa``               +169.6   ``fix_on_reg``
-Product              ``prod_par_reg``          +193.7   ``fix_on_reg``
-Product              ``prod_sum_reg``          +553.7   ``fix_on_reg``
-Resolve              ``q_data``                +567.3   ``fix_f_reg``
-Accumulate           ``link_sum_reg``         +1057.5   ``fix_f_reg``
+Checks               ``err_word``              -195.1   ``mode_reg``
+Checks               ``err_csa``               +136.1   ``mode_reg``
+Checks               ``err_qadd``              +150.7   ``fix_f_reg``
+Product              ``prod_par_reg``          +164.4   ``mode_reg``
+Accumulate           ``out_acc_reg``           +335.4   ``m_link_carry``
+Product              ``prod_sum_reg``          +520.3   ``mode_reg``
+Resolve              ``q_data``                +537.2   ``fix_f_reg``
+Accumulate           ``m_link_sum``           +1046.8   ``fix_f_reg``
 ===================  ======================  =========  ================================
 
-Eight of 1,730 endpoints fail, all of them bits of ``err_word``. Every row of
-the netlist check that applies to the PE passes (9 of 9). The same RTL
-synthesized without the keep list fails it on two rows: ``lkb_mmqadd`` is
+Eight of 1,664 endpoints fail, all of them bits of ``err_word``. All 10 rows
+of the netlist check that apply to the PE pass. The PE as it was before,
+with the bypass multiplexers and no ``err_fix``, gave 58,775 cells and the
+same ``err_word`` path at -201.4 ps with the keep list. Synthesized without
+the keep list it fails the netlist check on two rows: ``lkb_mmqadd`` is
 flattened and ``err_qadd`` is tied low.
 
 Reduced top level (``make synth-reduced``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+This run has the PE as it was before, with the bypass multiplexers.
 
 =====================  ===========  ========  ===========  =====================================
 Unit                   Cells        Slack ps  Failing      Worst path
@@ -236,9 +243,10 @@ slack is 61,389 ps. The worst path starts at the array's ``passes_reg``,
 enters PE 0 through the ring head, crosses the retirement bypass of PEs 0, 1
 and 2 (about 140 ps each) and ends in the accumulate and high trees of PE 3
 and their alarm into ``err_word``. The SRAM macros have room: 1,126.8 ps on
-the worst path out of a macro and 1,825.5 ps on the worst path into one. All
-46 rows of the netlist check pass, including the state register of lkb_seq
-with its 7 bits and all 14 register pairs of lkb_seq and lkb_seq_len.
+the worst path out of a macro and 1,825.5 ps on the worst path into one.
+Every row of the netlist check that applies to this RTL passes (46 of 47, all
+but ``err_fix``), including the state register of lkb_seq with its 7 bits and
+all 15 register pairs of lkb_seq and lkb_seq_len.
 
 Full design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -252,17 +260,17 @@ Known issues
 ------------
 
 #. **err_word of the PE** (``err_word_reg`` in ``lkb_mmpe.v``) misses by
-   201 ps in ``make synth-pe``. The word index is chosen by the combinational
+   195 ps in ``make synth-pe``. The word index is chosen by the combinational
    ``error`` outputs of the carry-save trees in the same cycle, so the path
    runs through the whole partial-product tree and on through the alarm
    priority logic. Registering the tree errors before they select the word
    takes the trees out of the path.
-#. **Retirement bypass** (the ``m_link_*`` and ``m_op_*`` assignments at the
-   end of ``lkb_mmpe.v``). A retired PE still passes its link and operand
-   inputs to its outputs through a multiplexer, so in ``make synth-reduced``
-   a path crosses three PEs in one cycle and misses by 706 ps, with 215 PE
-   endpoints failing. The registered bypass, in which no path crosses a PE,
-   removes these paths. The full design will miss by more until then.
+#. **Retirement bypass.** With the bypass multiplexers, a retired PE passes
+   its link and operand inputs straight to its outputs, so in
+   ``make synth-reduced`` a path crosses three PEs in one cycle and misses by
+   706 ps, with 215 PE endpoints failing. The registered bypass, in which no
+   path crosses a PE, removes these paths, and ``make synth-reduced`` and
+   ``make synth`` have to be run again with it.
 #. **Equivalence testers of lkb_mmcsa.** The tester ``eqt`` of every 3:2 group
    equals the majority XOR the sum bit for bit, so ABC is free to build it
    from the adder cells that it is meant to check, and the carry-parity check

@@ -238,7 +238,7 @@ def report(passed, item, detail):
 
 
 def flop_count(module, register):
-    pattern = re.compile(re.escape(register) + r"(\[\d+\])?(\$.*)?$")
+    pattern = re.compile(re.escape(register) + r"(\[\d+\])*(\$.*)?$")
     return sum(1 for kind, name, _ in module["cells"]
                if kind in sequential and pattern.match(name))
 

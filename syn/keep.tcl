@@ -17,5 +17,6 @@ foreach name $::env(SYN_KEEP_MODULES) {
 
 # The FSM pass re-encodes state registers as one-hot or binary and drops
 # unreachable codes, which removes distance-3 state codes and the illegal-state
-# alarms. Every register is marked as fsm_detect would mark it for no FSM.
+# alarms. We mark every register with fsm_encoding "none", which fsm_detect
+# passes over.
 setattr -set fsm_encoding {"none"} t:\$*dff* %co:+\[Q\] w:* %i
