@@ -18,11 +18,11 @@ Running it
 Target                    What it does
 ========================  ==========================================================
 ``make synth-pe``         Synthesizes one ``lkb_mmpe`` with ``syn/constraint_pe.sdc``
-                          and times it. About 4 minutes of synthesis, nearly all of
+                          and times it. About 5 minutes of synthesis, nearly all of
                           it ABC on the partial-product tree.
 ``make synth-reduced``    Synthesizes ``lkb_top`` of the reduced build (4 PEs,
                           MAX_WORDS 16) with ``syn/constraint.sdc`` and times it.
-                          About 9 minutes. It has every unit, so it is the quick
+                          About 11 minutes. It has every unit, so it is the quick
                           way to run the netlist check on the whole hierarchy.
 ``make synth``            Synthesizes ``lkb_top`` at full size (32 PEs, MAX_WORDS
                           128) with ``syn/constraint.sdc`` and times it. On the
@@ -78,13 +78,19 @@ detection is redundancy. Three passes do it:
   disappear.
 
 None of these passes looks across a kept module boundary. A duplicate that
-must survive therefore either sits in a module of its own that the flow keeps
-(``lkb_mmqadd``, the second ``lkb_fadd_lane``), or it is encoded differently
-from its twin (the complemented copies ``pc_b_reg`` and ``nbits_b_reg`` of
-``lkb_seq`` and ``lkb_seq_len``). A counter copy that counts from its own
-value (``iter_dup_reg`` of ``lkb_mmarray``) survives as well, because no pass
-proves two registers equal by induction. Two copies of the same combinational
-function inside one module never survive.
+must survive therefore either sits in a module of its own that the flow keeps,
+or it is encoded differently from its twin. The kept modules are the second
+quotient adder (``lkb_mmqadd``), the equivalence testers of the carry-save
+trees (``lkb_mmpe_eqt``, because a tester equals the majority XOR the sum bit
+for bit), the complemented copy of the PE pass counters
+(``lkb_mmpe_ctl_dup``), the control guard of the vector unit
+(``lkb_fadd_guard``) and the second ``lkb_fadd_lane`` and ``lkb_fadd_ninv``.
+The complemented copies are the counters ``iter_inv_reg`` and
+``res_count_inv_reg`` of ``lkb_mmsched`` and the registers ending in
+``_b_reg`` in ``lkb_seq`` and ``lkb_seq_len``. A counter copy that counts from
+its own value survives even uncomplemented, because no pass proves two
+registers equal by induction. Two copies of the same combinational function
+inside one module never survive.
 
 The keep list is the ``keep`` rows of ``syn/redundancy.txt``. The flow's own
 ``SYNTH_KEEP_MODULES`` needs the exact module name, and with instance caching
@@ -143,8 +149,8 @@ The check has limits. It takes the inputs of a module as live, so a constant
 that a parent feeds into a kept module is not seen. It shows that both copies
 exist, not that their compare reads them, although an alarm row on the output
 of the compare covers most of that. It cannot see redundancy inside
-combinational logic of one module, such as the equivalence testers of
-``lkb_mmcsa``, which are listed under known issues.
+the combinational logic of one module, which is why such logic is given a
+module of its own.
 
 Constraints
 -----------
@@ -163,120 +169,110 @@ timed only in the designs that contain the array.
 There is one timing exception. Before placement the reset net has no buffer
 tree, so ``syn/sta.tcl`` false-paths ``rst_n`` and times data pins only.
 
-``syn/sta.tcl`` also reports two retirement modes, with the ``retired`` pins
-of the PEs held constant: no PE retired, and PEs 8 to 11 retired, the longest
-chain that lkb_fmgr can make. They are a report and not part of the sign-off.
-With the combinational bypass they showed the chains that can really occur.
-With the registered bypass no path crosses a PE, and the plain run is the
+``syn/sta.tcl`` also reports the worst path of two retirement modes, with
+the ``retired`` pins of the PEs held constant by case analysis: no PE retired,
+and PEs 8 to 11 retired. They are a report and not part of the sign-off. They
+were needed while a retired PE passed words straight through, because the
+plain run then timed chains through more PEs than lkb_fmgr can retire. With
+the registered bypass no path crosses a PE, and the plain run is the
 sign-off. Only the worst path of each mode is searched, so they cost little.
 
 Results
 -------
 
-Timing before placement has no wire delay and an ideal clock, and hold is not
-checked.
+The figures below were measured with the PE split into its control, residue
+and checker modules, the registered retirement bypass and the two schedules
+of the array. Timing before placement has no wire delay and an ideal clock,
+and hold is not checked.
 
 One PE (``make synth-pe``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-This PE drives its link and operand outputs from its own registers and has
-the fix-bus check (``err_fix``).
-
 =====================  =======  ======================================================
 Part                   Cells    Contents
 =====================  =======  ======================================================
-lkb_mmpe, own logic    15,005   Control, resolve adder, residue check, registers
-u_prod_tree            39,949   Both 32x32 partial-product arrays, 64-row 3:2 tree
-u_acc_tree              1,601   Six-input accumulate tree
-u_hi_tree               1,087   Five-input tree of the carried high part
-u_qadd_dup                532   Second quotient adder
-Total                  58,174
+lkb_mmpe, own logic    17,810   Control, resolve adder, residue checks, registers
+u_prod_tree            40,061   Both 32x32 partial-product arrays and their 64-row
+                                3:2 tree, of which 20,088 are the equivalence testers
+u_acc_tree              1,578   Six-input accumulate tree, 756 of it testers
+u_hi_tree               1,098   Five-input tree of the carried high part, 522 of it
+                                testers
+u_qadd_dup                591   Second quotient adder
+u_ctl_dup                 165   Complemented copy of the pass counters
+Total                  61,303
 =====================  =======  ======================================================
 
 ===================  ======================  =========  ================================
 Stage                Worst endpoint          Slack ps   Start of the worst path
 ===================  ======================  =========  ================================
-Checks               ``err_word``              -195.1   ``mode_reg``
-Checks               ``err_csa``               +136.1   ``mode_reg``
-Checks               ``err_qadd``              +150.7   ``fix_f_reg``
-Product              ``prod_par_reg``          +164.4   ``mode_reg``
-Accumulate           ``out_acc_reg``           +335.4   ``m_link_carry``
-Product              ``prod_sum_reg``          +520.3   ``mode_reg``
-Resolve              ``q_data``                +537.2   ``fix_f_reg``
-Accumulate           ``m_link_sum``           +1046.8   ``fix_f_reg``
+Checks               ``prod_err_reg``          -142.7   ``fix_on`` of ``u_ctl``
+Product              ``prod_par_reg``          +225.3   ``fix_on`` of ``u_ctl``
+Checks               ``hi_err_reg``            +280.8   ``link_use`` of ``u_ctl``
+Checks               ``err_word``              +418.7   ``fix_resolve_qf1`` of ``u_ctl``
+Residue              ``u_res.delta_reg``       +515.4   ``u_res.mul_q_reg``
+Product              ``prod_sum_reg``          +578.0   ``fix_on`` of ``u_ctl``
+Checks               ``err_qadd``              +586.1   ``fix_resolve_qf1`` of ``u_ctl``
+Resolve              ``q_data``                +830.0   ``fix_resolve_qf0`` of ``u_ctl``
+Accumulate           ``m_link_sum``           +1341.2   ``link_use`` of ``u_ctl``
 ===================  ======================  =========  ================================
 
-Eight of 1,664 endpoints fail, all of them bits of ``err_word``. All 10 rows
-of the netlist check that apply to the PE pass. The PE as it was before,
-with the bypass multiplexers and no ``err_fix``, gave 58,775 cells and the
-same ``err_word`` path at -201.4 ps with the keep list. Synthesized without
-the keep list it fails the netlist check on two rows: ``lkb_mmqadd`` is
-flattened and ``err_qadd`` is tied low.
+One of 1,891 endpoints fails. Synthesis took 4.6 minutes. All 14 rows of the
+netlist check that apply to the PE pass.
 
 Reduced top level (``make synth-reduced``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-This run has the PE as it was before, with the bypass multiplexers.
 
 =====================  ===========  ========  ===========  =====================================
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (4)               236,316    -706.1          215  ``passes_reg`` of the array into
-                                                           ``err_word`` of a PE
-lkb_mmarray, own            17,569    +747.1            0  PE ``fix_on_reg`` to ``period_reg``
-lkb_resid                   57,301    +525.1            0  ``wr2_row_reg`` to the tag store
-lkb_opmem                   13,445    +672.7            0  ``cyc_reg`` of the array to
-                                                           ``row_reg`` of HB
-lkb_regs                    13,207    +619.2            0  ``cyc_reg`` of the array to the
+lkb_mmpe (4)               244,432    -301.8           70  ``cyc_reg`` of a schedule into
+                                                           ``err_iter`` of a PE
+lkb_mmarray, own            29,861    +739.1            0  ``mask_reg`` to ``alarm``
+lkb_resid                   60,316    +298.4            0  ``opc_reg`` of lkb_fadd to the
+                                                           vector residue prediction
+lkb_opmem                   14,374    +603.0            0  ``cyc_reg`` of a schedule to
+                                                           ``row_reg`` of a bank
+lkb_regs                    13,207    +589.5            0  ``cyc_reg`` of a schedule to the
                                                            AXI4 window
-lkb_fmgr                    12,584    +950.1            0  ``state_reg`` of lkb_seq to
-                                                           ``event_pe_reg``
-lkb_seq                     11,713    +501.2            0  ``state_reg`` to ``ck_par_reg``
-lkb_fadd                    11,331    +491.1            0  ``state_reg`` to ``eq_acc_reg``
+lkb_fadd                    12,583    +472.3            0  ``state_reg`` to ``eq_acc_reg``
+lkb_seq                     12,095    +424.7            0  ``state_reg`` to ``ck_par_reg``
+lkb_fmgr                    11,769    +903.5            0  ``state_reg`` of lkb_seq to
+                                                           ``orig_pe_reg``
 Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                      373,466    -706.1          215
+Total                      398,637    -301.8           70
 =====================  ===========  ========  ===========  =====================================
 
-Of 21,327 endpoints 215 fail, all of them PE registers, and the total negative
-slack is 61,389 ps. The worst path starts at the array's ``passes_reg``,
-enters PE 0 through the ring head, crosses the retirement bypass of PEs 0, 1
-and 2 (about 140 ps each) and ends in the accumulate and high trees of PE 3
-and their alarm into ``err_word``. The SRAM macros have room: 1,126.8 ps on
-the worst path out of a macro and 1,825.5 ps on the worst path into one.
-Every row of the netlist check that applies to this RTL passes (46 of 47, all
-but ``err_fix``), including the state register of lkb_seq with its 7 bits and
-all 15 register pairs of lkb_seq and lkb_seq_len.
+The lkb_mmarray row includes its two schedules (``lkb_mmsched``, 9,858 and
+9,740 cells) and the four slot bypasses (711 cells each). Of 24,793 endpoints
+70 fail, all of them PE registers, and the total negative slack is 7,293 ps.
+No path crosses more than one PE. The SRAM macros have room: 1,089.5 ps on the
+worst path out of a macro and 1,825.5 ps on the worst path into one.
+Both retirement modes give the plain run's worst slack (the reduced build
+has no PE 8 to 11). Synthesis took 11 minutes. All 59 rows of the netlist
+check pass.
 
 Full design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` has not been run on the current RTL. On the previous RTL,
-which had the combinational retirement bypass and no keep list, it gave
-2,063,412 cells and a worst slack of -6,505 ps, with 12,760 of 62,438
-endpoints failing, all through the bypass.
+``make synth`` has not been run on this RTL. Earlier RTL, with a combinational
+retirement bypass and no keep list, gave 2,063,412 cells and a worst slack of
+-6,505 ps, with 12,760 of 62,438 endpoints failing, all through the bypass.
 
 Known issues
 ------------
 
-#. **err_word of the PE** (``err_word_reg`` in ``lkb_mmpe.v``) misses by
-   195 ps in ``make synth-pe``. The word index is chosen by the combinational
-   ``error`` outputs of the carry-save trees in the same cycle, so the path
-   runs through the whole partial-product tree and on through the alarm
-   priority logic. Registering the tree errors before they select the word
-   takes the trees out of the path.
-#. **Retirement bypass.** With the bypass multiplexers, a retired PE passes
-   its link and operand inputs straight to its outputs, so in
-   ``make synth-reduced`` a path crosses three PEs in one cycle and misses by
-   706 ps, with 215 PE endpoints failing. The registered bypass, in which no
-   path crosses a PE, removes these paths, and ``make synth-reduced`` and
-   ``make synth`` have to be run again with it.
-#. **Equivalence testers of lkb_mmcsa.** The tester ``eqt`` of every 3:2 group
-   equals the majority XOR the sum bit for bit, so ABC is free to build it
-   from the adder cells that it is meant to check, and the carry-parity check
-   then cannot see a fault in a majority gate. The netlist check cannot tell
-   whether that happened. The testers need a module of their own with a
-   ``keep`` row.
-#. The PE is about 59,000 cells, so the 32 PEs of the full design are about
-   1.9 million cells.
+#. **Pass start into the PE** (``lkb_mmsched`` and the start logic of
+   ``lkb_mmarray.v``). In ``make synth-reduced`` the worst paths start at the
+   schedule's ``cyc_reg``, spend about 700 ps deciding the pass start in the
+   array, and then run through the PE's resolve stage and quotient adder
+   check into ``err_iter``, ``err_word``, ``hi_err_reg`` and ``err_qadd``
+   (-301.8 ps, 70 endpoints). The start and its operands need to reach the
+   PE from registers.
+#. **Product tree alarm** (``prod_err_reg`` in ``lkb_mmpe.v``) misses by
+   142.7 ps in ``make synth-pe``. It collects the combinational ``error`` of
+   the partial-product tree and its equivalence testers in the same cycle.
+#. The PE is about 61,000 cells, so the 32 PEs of the full design are about
+   2 million cells. Half of the product tree is now the equivalence
+   testers.
 #. Hold is not checked, and ``make pnr`` has not been run on these results.

@@ -282,15 +282,16 @@ for number, line in enumerate(open(table), 1):
             problems = []
             for name in copies:
                 module = modules[name]
+                where = f"{name}: " if len(copies) > 1 else ""
                 for register in fields[2:4]:
                     if fields[4] == "-":
                         found = sum(1 for _, cell, _ in module["cells"] if cell == register)
                         if found != 1:
-                            problems.append(f"instance {register} missing")
+                            problems.append(f"{where}instance {register} missing")
                     else:
                         found = flop_count(module, register)
                         if found != int(fields[4]):
-                            problems.append(f"{register} has {found} of {fields[4]} flops")
+                            problems.append(f"{where}{register} has {found} of {fields[4]} flops")
             report(not problems, item, "; ".join(problems) if problems else "both copies present")
         elif kind == "state":
             counts = [flop_count(modules[name], fields[2]) for name in copies]

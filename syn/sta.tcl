@@ -152,15 +152,18 @@ if {[llength $retired_pins] > 0} {
       }
       set_case_analysis $value $pin
     }
+    # The path is reported before the slack query, which deletes path ends
     set path_end [lindex [find_timing_paths -path_delay max] 0]
     set fh [open $report a]
     puts $fh "mode_${mode}_wns_ps [format %.1f [get_property $path_end slack]]"
-    puts $fh "mode_${mode}_tns_ps [sta::format_time [sta::total_negative_slack_cmd max] 3]"
     puts $fh "mode_${mode}_path [get_full_name [get_property $path_end startpoint]] -> [get_full_name [get_property $path_end endpoint]]"
     close $fh
     sta::redirect_file_append_begin $report.paths
     sta::report_path_ends [list $path_end]
     sta::redirect_file_end
+    set fh [open $report a]
+    puts $fh "mode_${mode}_tns_ps [sta::format_time [sta::total_negative_slack_cmd max] 3]"
+    close $fh
   }
   foreach pin $retired_pins {
     unset_case_analysis $pin
