@@ -18,12 +18,13 @@ Running it
 Target                    What it does
 ========================  ==========================================================
 ``make synth-pe``         Synthesizes one ``lkb_mmpe`` with ``syn/constraint_pe.sdc``
-                          and times it. About 5 minutes of synthesis, nearly all of
-                          it ABC on the partial-product tree.
+                          and times it. About 4 to 6 minutes of synthesis, nearly
+                          all of it ABC on the partial-product tree.
 ``make synth-reduced``    Synthesizes ``lkb_top`` of the reduced build (4 PEs,
                           MAX_WORDS 16) with ``syn/constraint.sdc`` and times it.
-                          About 11 minutes. It has every unit, so it is the quick
-                          way to run the netlist check on the whole hierarchy.
+                          About 9 to 16 minutes. It has every unit, so it is the
+                          quick way to run the netlist check on the whole
+                          hierarchy.
 ``make synth``            Synthesizes ``lkb_top`` at full size (32 PEs, MAX_WORDS
                           128) with ``syn/constraint.sdc`` and times it. On the
                           previous RTL it took 22 minutes of synthesis and
@@ -79,18 +80,27 @@ detection is redundancy. Three passes do it:
 
 None of these passes looks across a kept module boundary. A duplicate that
 must survive therefore either sits in a module of its own that the flow keeps,
-or it is encoded differently from its twin. The kept modules are the second
-quotient adder (``lkb_mmqadd``), the equivalence testers of the carry-save
-trees (``lkb_mmpe_eqt``, because a tester equals the majority XOR the sum bit
-for bit), the complemented copy of the PE pass counters
-(``lkb_mmpe_ctl_dup``), the control guard of the vector unit
-(``lkb_fadd_guard``) and the second ``lkb_fadd_lane`` and ``lkb_fadd_ninv``.
-The complemented copies are the counters ``iter_inv_reg`` and
-``res_count_inv_reg`` of ``lkb_mmsched`` and the registers ending in
-``_b_reg`` in ``lkb_seq`` and ``lkb_seq_len``. A counter copy that counts from
-its own value survives even uncomplemented, because no pass proves two
-registers equal by induction. Two copies of the same combinational function
-inside one module never survive.
+or it is encoded differently from its twin. The kept modules are:
+
+- ``lkb_mmqadd``, the second quotient adder of the PE.
+- ``lkb_mmpe_csa_chk``, the parity checker of a carry-save tree. It takes the
+  adder outputs as they are, because the parity of the sum outputs equals the
+  parity of the inputs and every equivalence tester equals the majority XOR
+  the sum bit for bit, so a checker that recomputed them would be folded away.
+- ``lkb_mmpe_ctl_dup``, the complemented copy of the PE pass counters.
+- ``lkb_seq_twin``, the second copy of the sequencer's step counters, held
+  inverted and counted the other way, with its own microcode port.
+- ``lkb_seq_win``, one window decoder with its own copy of the exponent rows
+  (there are two).
+- ``lkb_fadd_guard``, the control guard of the vector unit, and the second
+  ``lkb_fadd_lane`` and ``lkb_fadd_ninv``.
+
+The complemented copies inside one module are the counters ``iter_inv_reg``
+and ``res_count_inv_reg`` of ``lkb_mmsched`` and the registers ending in
+``_b_reg`` in ``lkb_seq_len``. A counter copy that counts from its own value
+survives even uncomplemented, because no pass proves two registers equal by
+induction. Two copies of the same combinational function inside one module
+cannot be relied on to survive.
 
 The keep list is the ``keep`` rows of ``syn/redundancy.txt``. The flow's own
 ``SYNTH_KEEP_MODULES`` needs the exact module name, and with instance caching
@@ -181,9 +191,11 @@ Results
 -------
 
 The figures below were measured with the PE split into its control, residue
-and checker modules, the registered retirement bypass and the two schedules
-of the array. Timing before placement has no wire delay and an ideal clock,
-and hold is not checked.
+and checker modules, the registered retirement bypass, the two schedules of
+the array, the sequencer with its twin counters and SECDED-held job state,
+and the vector residue prediction. Timing before placement has no wire delay
+and an ideal clock, and hold is not checked. The machine was heavily loaded
+during these runs, so the run times are longer than usual.
 
 One PE (``make synth-pe``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -191,33 +203,39 @@ One PE (``make synth-pe``)
 =====================  =======  ======================================================
 Part                   Cells    Contents
 =====================  =======  ======================================================
-lkb_mmpe, own logic    17,810   Control, resolve adder, residue checks, registers
-u_prod_tree            40,061   Both 32x32 partial-product arrays and their 64-row
-                                3:2 tree, of which 20,088 are the equivalence testers
-u_acc_tree              1,578   Six-input accumulate tree, 756 of it testers
-u_hi_tree               1,098   Five-input tree of the carried high part, 522 of it
-                                testers
+lkb_mmpe, own logic    17,570   Registers, resolve adder, pass control, residue checks
+u_prod_tree            40,703   Both 32x32 partial-product arrays and their 64-row
+                                3:2 tree (12,679), and its checker (28,024)
+u_acc_tree              1,581   Six-input accumulate tree (529) and its checker
+u_hi_tree               1,102   Five-input tree of the carried high part (376) and
+                                its checker
 u_qadd_dup                591   Second quotient adder
 u_ctl_dup                 165   Complemented copy of the pass counters
-Total                  61,303
+Total                  61,712
 =====================  =======  ======================================================
 
-===================  ======================  =========  ================================
-Stage                Worst endpoint          Slack ps   Start of the worst path
-===================  ======================  =========  ================================
-Checks               ``prod_err_reg``          -142.7   ``fix_on`` of ``u_ctl``
-Product              ``prod_par_reg``          +225.3   ``fix_on`` of ``u_ctl``
-Checks               ``hi_err_reg``            +280.8   ``link_use`` of ``u_ctl``
-Checks               ``err_word``              +418.7   ``fix_resolve_qf1`` of ``u_ctl``
-Residue              ``u_res.delta_reg``       +515.4   ``u_res.mul_q_reg``
-Product              ``prod_sum_reg``          +578.0   ``fix_on`` of ``u_ctl``
-Checks               ``err_qadd``              +586.1   ``fix_resolve_qf1`` of ``u_ctl``
-Resolve              ``q_data``                +830.0   ``fix_resolve_qf0`` of ``u_ctl``
-Accumulate           ``m_link_sum``           +1341.2   ``link_use`` of ``u_ctl``
-===================  ======================  =========  ================================
+===================  ==============================  =========  ============================
+Stage                Worst endpoint                  Slack ps   Start of the worst path
+===================  ==============================  =========  ============================
+Checks               ``group_err_reg`` of the          +234.7   ``fix_on`` of the control
+                     product tree
+Product              ``prod_par_reg``                  +266.3   ``fix_on`` of the control
+Checks               ``err_qadd``                      +452.1   ``fix_resolve_qf0``
+Residue              ``u_res.delta_reg``               +523.4   ``u_res.mul_a_reg``
+Accumulate           ``hi_par_reg``                    +574.6   ``fix_acc_t``
+Product              ``prod_sum_reg``                  +643.6   ``fix_on`` of the control
+Resolve              ``q_data``                        +814.8   ``fix_resolve_qf1``
+Accumulate           ``m_link_sum_par``               +1068.4   ``fix_acc_t``
+Checks               ``err_word``                     +1139.6   ``m_link_carry``
+===================  ==============================  =========  ============================
 
-One of 1,891 endpoints fails. Synthesis took 4.6 minutes. All 14 rows of the
-netlist check that apply to the PE pass.
+All 1,957 endpoints meet 2,083 ps, the worst by 234.7 ps. Synthesis took
+about 3 minutes of CPU time. All 16 rows of the netlist check that apply to
+the PE pass.
+
+The keep list matters here. The same PE synthesized with an empty keep list
+(``make synth-pe SYN_KEEP=``) loses ``lkb_mmqadd`` and ``lkb_mmpe_ctl_dup``
+into the PE, and ``err_qadd`` is tied low again.
 
 Reduced top level (``make synth-reduced``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -226,31 +244,31 @@ Reduced top level (``make synth-reduced``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (4)               244,432    -301.8           70  ``cyc_reg`` of a schedule into
-                                                           ``err_iter`` of a PE
-lkb_mmarray, own            29,861    +739.1            0  ``mask_reg`` to ``alarm``
-lkb_resid                   60,316    +298.4            0  ``opc_reg`` of lkb_fadd to the
+lkb_mmpe (4)               247,368    -192.6           14  ``cyc_reg`` of a schedule into
+                                                           ``a_par_reg`` of a PE
+lkb_mmarray, own            29,800    +752.9            0  ``mask_reg`` to ``alarm``
+lkb_resid                   59,354    +310.6            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_opmem                   14,374    +603.0            0  ``cyc_reg`` of a schedule to
-                                                           ``row_reg`` of a bank
-lkb_regs                    13,207    +589.5            0  ``cyc_reg`` of a schedule to the
+lkb_opmem                   13,910    +544.1            0  ``mask_reg`` of the array to
+                                                           ``code_reg`` of HB
+lkb_seq                     13,599    +294.2            0  job state word to ``ck0_par_reg``
+lkb_regs                    13,206    +373.0            0  ``mask_reg`` of the array to the
                                                            AXI4 window
-lkb_fadd                    12,583    +472.3            0  ``state_reg`` to ``eq_acc_reg``
-lkb_seq                     12,095    +424.7            0  ``state_reg`` to ``ck_par_reg``
-lkb_fmgr                    11,769    +903.5            0  ``state_reg`` of lkb_seq to
+lkb_fmgr                    12,237    +872.6            0  ``mask_reg`` of the array to
                                                            ``orig_pe_reg``
+lkb_fadd                    12,224    +449.0            0  ``state_reg`` to ``eq_acc_reg``
 Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                      398,637    -301.8           70
+Total                      401,698    -192.6           14
 =====================  ===========  ========  ===========  =====================================
 
-The lkb_mmarray row includes its two schedules (``lkb_mmsched``, 9,858 and
-9,740 cells) and the four slot bypasses (711 cells each). Of 24,793 endpoints
-70 fail, all of them PE registers, and the total negative slack is 7,293 ps.
-No path crosses more than one PE. The SRAM macros have room: 1,089.5 ps on the
-worst path out of a macro and 1,825.5 ps on the worst path into one.
-Both retirement modes give the plain run's worst slack (the reduced build
-has no PE 8 to 11). Synthesis took 11 minutes. All 59 rows of the netlist
-check pass.
+The lkb_mmarray row includes its two schedules (``lkb_mmsched``, 9,888 and
+9,712 cells) and the four slot bypasses (711 cells each). Of 25,037 endpoints
+14 fail, all of them PE registers, and the total negative slack is 1,277 ps.
+No path crosses more than one PE, and both retirement modes give the plain
+run's worst slack (the reduced build has no PE 8 to 11). The SRAM macros have
+room: 1,110.8 ps on the worst path out of a macro and 1,825.5 ps on the worst
+path into one. Synthesis took about 9 minutes of CPU time. All 55 rows of
+the netlist check pass.
 
 Full design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -264,15 +282,12 @@ Known issues
 
 #. **Pass start into the PE** (``lkb_mmsched`` and the start logic of
    ``lkb_mmarray.v``). In ``make synth-reduced`` the worst paths start at the
-   schedule's ``cyc_reg``, spend about 700 ps deciding the pass start in the
-   array, and then run through the PE's resolve stage and quotient adder
-   check into ``err_iter``, ``err_word``, ``hi_err_reg`` and ``err_qadd``
-   (-301.8 ps, 70 endpoints). The start and its operands need to reach the
-   PE from registers.
-#. **Product tree alarm** (``prod_err_reg`` in ``lkb_mmpe.v``) misses by
-   142.7 ps in ``make synth-pe``. It collects the combinational ``error`` of
-   the partial-product tree and its equivalence testers in the same cycle.
-#. The PE is about 61,000 cells, so the 32 PEs of the full design are about
-   2 million cells. Half of the product tree is now the equivalence
-   testers.
+   schedule's ``cyc_reg``, decide the pass start in the array and then run
+   through the PE's resolve stage into ``a_par_reg``, ``err_qadd``,
+   ``emit_par``, ``q_par_reg`` and ``hi_par_reg`` (-192.6 ps, 14 endpoints).
+   The PE alone meets timing with 60 ps of input delay, so the start and its
+   operands need to reach the PE from registers.
+#. The PE is about 62,000 cells, so the 32 PEs of the full design are about
+   2 million cells. The checker of the product tree (28,024 cells) is now
+   larger than the tree it checks.
 #. Hold is not checked, and ``make pnr`` has not been run on these results.

@@ -70,7 +70,7 @@ def parse_module(statements):
             continue
         if tokens[0] in ("input", "output", "inout", "wire", "reg"):
             msb = lsb = None
-            rest = tokens[1:]
+            rest = [tok for tok in tokens[1:] if tok != "signed"]
             if rest and rest[0] == "[":
                 msb, lsb, rest = int(rest[1]), int(rest[3]), rest[5:]
             for name in [tok.lstrip("\\") for tok in rest if tok != ","]:
