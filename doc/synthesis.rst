@@ -96,11 +96,10 @@ or it is encoded differently from its twin. The kept modules are:
   ``lkb_fadd_lane`` and ``lkb_fadd_ninv``.
 
 The complemented copies inside one module are the counters ``iter_inv_reg``
-and ``res_count_inv_reg`` of ``lkb_mmsched`` and the registers ending in
-``_b_reg`` in ``lkb_seq_len``. A counter copy that counts from its own value
-survives even uncomplemented, because no pass proves two registers equal by
-induction. Two copies of the same combinational function inside one module
-cannot be relied on to survive.
+and ``res_count_inv_reg`` of ``lkb_mmsched``. A counter copy that counts from
+its own value survives even uncomplemented, because no pass proves two
+registers equal by induction. Two copies of the same combinational function
+inside one module cannot be relied on to survive.
 
 The keep list is the ``keep`` rows of ``syn/redundancy.txt``. The flow's own
 ``SYNTH_KEEP_MODULES`` needs the exact module name, and with instance caching
@@ -110,9 +109,9 @@ slang names a module after the first instance it elaborates, for example
 runs at the canonicalize step instead. It marks every module whose name is the
 RTL name or starts with the RTL name and a ``$``, which also covers a module
 elaborated with several parameter sets, and it prints how many it found. The
-units themselves are in the list too, although they are far above the flow's
-keep threshold of 1,000 gate equivalents, because the netlist check looks at
-their ports.
+units would stay anyway, being far above the flow's keep threshold of 1,000
+gate equivalents, but every module whose ports the netlist check reads is
+listed, so that it stays whatever its size.
 
 ``syn/keep.tcl`` also gives every register the attribute ``fsm_encoding =
 "none"``, which ``fsm_detect`` leaves alone, so the FSM pass touches no state
@@ -146,7 +145,7 @@ output whose every path ends at a tie cell, a constant or an undriven net
 fails, and so does ``err_qadd`` when ``lkb_mmqadd`` is not kept: its flop is
 still there, with its D pin on the tie-low net. Flops are counted by name. A
 register that drives an output port directly takes the port's name in the
-netlist (``nbits_reg`` of ``lkb_seq_len`` becomes ``nbits``), and the table
+netlist (``iter_reg`` of ``lkb_mmsched`` becomes ``start_iter``), and the table
 uses that name.
 
 The check prints one line per row, PASS or FAIL, and a row that it cannot
