@@ -234,7 +234,8 @@ the PE pass.
 
 The keep list matters here. The same PE synthesized with an empty keep list
 (``make synth-pe SYN_KEEP=``) loses ``lkb_mmqadd`` and ``lkb_mmpe_ctl_dup``
-into the PE, and ``err_qadd`` is tied low again.
+into the PE, and ``err_qadd`` is tied low again, so four rows of the netlist
+check fail.
 
 Reduced top level (``make synth-reduced``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
