@@ -1,4 +1,4 @@
-# Synthesis and pre-placement timing through the OpenROAD flow (make synth, make synth-pe)
+# Synthesis, pre-placement timing and the netlist check (make synth, synth-reduced, synth-pe)
 
 SYN_RTL := $(abspath rtl)
 SYN_WORK := $(abspath $(BUILD))/syn
@@ -38,13 +38,13 @@ synth synth-pe synth-reduced:
 	$(MAKE) -C $(SYN_WORK)/$(SYN_DESIGN) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(SYN_WORK)/$(SYN_DESIGN) \
 	  SYN_DESIGN=$(SYN_DESIGN) SYN_FILES="$(SYN_FILES)" SYN_RTL=$(SYN_RTL) \
-	  SYN_SDC=$(SYN_SDC) SYN_DEFINES="$(SYN_DEFINES)" SYN_KEEP_MODULES="$(SYN_KEEP)" SYN_KEEP_TCL=$(abspath syn/keep.tcl) \
-	  NUM_CORES=$(JOBS) synth
+	  SYN_SDC=$(SYN_SDC) SYN_DEFINES="$(SYN_DEFINES)" SYN_KEEP_MODULES="$(SYN_KEEP)" \
+	  SYN_KEEP_TCL=$(abspath syn/keep.tcl) NUM_CORES=$(JOBS) synth
 	status=0; \
 	NETLIST=$(SYN_WORK)/$(SYN_DESIGN)/results/asap7/$(SYN_DESIGN)/base/1_2_yosys.v \
 	  TOP=$(SYN_DESIGN) SDC=$(SYN_SDC) LIBS="$(SYN_WC_LIBS)" \
 	  REPORT=$(SYN_WORK)/$(SYN_DESIGN)/timing.txt \
-	  sta -no_init -exit $(abspath syn/sta.tcl) || status=1; \
+	  sta -no_init -exit $(abspath syn/sta.tcl) || { echo "timing run failed"; status=1; }; \
 	python3 scripts/syn_report.py $(SYN_WORK)/$(SYN_DESIGN) || status=1; \
 	python3 scripts/syn_check.py $(SYN_WORK)/$(SYN_DESIGN) $(SYN_TABLE) $(SYN_WC_LIBS) || status=1; \
 	exit $$status
