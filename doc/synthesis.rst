@@ -202,33 +202,34 @@ One PE (``make synth-pe``)
 =====================  =======  ======================================================
 Part                   Cells    Contents
 =====================  =======  ======================================================
-lkb_mmpe, own logic    17,570   Registers, resolve adder, pass control, residue checks
-u_prod_tree            40,703   Both 32x32 partial-product arrays and their 64-row
-                                3:2 tree (12,679), and its checker (28,024)
-u_acc_tree              1,581   Six-input accumulate tree (529) and its checker
-u_hi_tree               1,102   Five-input tree of the carried high part (376) and
+lkb_mmpe, own logic    17,445   Registers, resolve adder, pass control, accumulate
+                                stage, residue checks
+u_prod_tree            40,707   Both 32x32 partial-product arrays and their 64-row
+                                3:2 tree (12,683), and its checker (28,024)
+u_acc.u_acc_tree        1,581   Six-input accumulate tree (529) and its checker
+u_acc.u_hi_tree         1,102   Five-input tree of the carried high part (376) and
                                 its checker
 u_qadd_dup                591   Second quotient adder
 u_ctl_dup                 165   Complemented copy of the pass counters
-Total                  61,712
+Total                  61,591
 =====================  =======  ======================================================
 
 ===================  ==============================  =========  ============================
 Stage                Worst endpoint                  Slack ps   Start of the worst path
 ===================  ==============================  =========  ============================
-Checks               ``group_err_reg`` of the          +234.7   ``fix_on`` of the control
+Product              ``prod_par_reg``                  +265.5   ``fix_on`` of the control
+Checks               ``group_err_reg`` of the          +307.0   ``fix_on`` of the control
                      product tree
-Product              ``prod_par_reg``                  +266.3   ``fix_on`` of the control
-Checks               ``err_qadd``                      +452.1   ``fix_resolve_qf0``
-Residue              ``u_res.delta_reg``               +523.4   ``u_res.mul_a_reg``
-Accumulate           ``hi_par_reg``                    +574.6   ``fix_acc_t``
-Product              ``prod_sum_reg``                  +643.6   ``fix_on`` of the control
-Resolve              ``q_data``                        +814.8   ``fix_resolve_qf1``
-Accumulate           ``m_link_sum_par``               +1068.4   ``fix_acc_t``
-Checks               ``err_word``                     +1139.6   ``m_link_carry``
+Checks               ``err_qadd``                      +332.7   ``fix_resolve_qf0``
+Residue              ``u_res.delta_reg``               +409.4   ``u_res.mul_a_reg``
+Accumulate           ``hi_par_reg``                    +576.2   ``fix_acc_t``
+Product              ``prod_sum_reg``                  +693.4   ``fix_on`` of the control
+Resolve              ``q_data``                        +728.2   ``m_link_carry``
+Checks               ``err_word``                     +1028.3   ``prod_sum_reg``
+Accumulate           ``m_link_sum_par``               +1113.1   ``fix_acc_t``
 ===================  ==============================  =========  ============================
 
-All 1,957 endpoints meet 2,083 ps, the worst by 234.7 ps. Synthesis took
+All 1,955 endpoints meet 2,083 ps, the worst by 265.5 ps. Synthesis took
 about 3 minutes of CPU time. All 16 rows of the netlist check that apply to
 the PE pass.
 
@@ -244,31 +245,31 @@ Reduced top level (``make synth-reduced``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (4)               247,368    -192.6           14  ``cyc_reg`` of a schedule into
+lkb_mmpe (4)               247,152    -133.7            7  ``cyc_reg`` of a schedule into
                                                            ``a_par_reg`` of a PE
-lkb_mmarray, own            29,800    +752.9            0  ``mask_reg`` to ``alarm``
-lkb_resid                   59,354    +310.6            0  ``opc_reg`` of lkb_fadd to the
+lkb_mmarray, own            29,800    +754.3            0  ``mask_reg`` to ``alarm``
+lkb_resid                   60,060    +422.3            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_opmem                   13,910    +544.1            0  ``mask_reg`` of the array to
+lkb_opmem                   14,245    +513.2            0  ``mask_reg`` of the array to
                                                            ``code_reg`` of HB
-lkb_seq                     13,599    +294.2            0  job state word to ``ck0_par_reg``
-lkb_regs                    13,206    +373.0            0  ``mask_reg`` of the array to the
+lkb_seq                     13,597    +276.5            0  job state word to ``ck0_par_reg``
+lkb_regs                    13,206    +347.3            0  ``mask_reg`` of the array to the
                                                            AXI4 window
-lkb_fmgr                    12,237    +872.6            0  ``mask_reg`` of the array to
-                                                           ``orig_pe_reg``
 lkb_fadd                    12,224    +449.0            0  ``state_reg`` to ``eq_acc_reg``
+lkb_fmgr                    11,957    +966.6            0  ``mask_reg`` of the array to
+                                                           ``orig_word_reg``
 Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                      401,698    -192.6           14
+Total                      402,241    -133.7            7
 =====================  ===========  ========  ===========  =====================================
 
 The lkb_mmarray row includes its two schedules (``lkb_mmsched``, 9,888 and
-9,712 cells) and the four slot bypasses (711 cells each). Of 25,037 endpoints
-14 fail, all of them PE registers, and the total negative slack is 1,277 ps.
-No path crosses more than one PE, and both retirement modes give the plain
-run's worst slack (the reduced build has no PE 8 to 11). The SRAM macros have
-room: 1,110.8 ps on the worst path out of a macro and 1,825.5 ps on the worst
-path into one. Synthesis took about 9 minutes of CPU time. All 55 rows of
-the netlist check pass.
+9,712 cells) and the four slot bypasses (711 cells each). Of 25,030 endpoints
+7 fail, all of them PE registers, and the total negative slack is 477 ps. No
+path crosses more than one PE, and both retirement modes give the plain run's
+worst slack (the reduced build has no PE 8 to 11). The SRAM macros have room:
+1,089.3 ps on the worst path out of a macro and 1,825.5 ps on the worst path
+into one. Synthesis took about 8 minutes of CPU time. All 55 rows of the
+netlist check pass.
 
 Full design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -283,10 +284,11 @@ Known issues
 #. **Pass start into the PE** (``lkb_mmsched`` and the start logic of
    ``lkb_mmarray.v``). In ``make synth-reduced`` the worst paths start at the
    schedule's ``cyc_reg``, decide the pass start in the array and then run
-   through the PE's resolve stage into ``a_par_reg``, ``err_qadd``,
-   ``emit_par``, ``q_par_reg`` and ``hi_par_reg`` (-192.6 ps, 14 endpoints).
-   The PE alone meets timing with 60 ps of input delay, so the start and its
-   operands need to reach the PE from registers.
+   through the PE's resolve stage into ``a_par_reg``, ``hi_par_reg``,
+   ``q_par_reg``, ``emit_par``, the high tree's ``group_err_reg`` and
+   ``err_qadd`` (-133.7 ps, 7 endpoints). The PE alone meets timing with
+   60 ps of input delay, so the start and its operands need to reach the PE
+   from registers.
 #. The PE is about 62,000 cells, so the 32 PEs of the full design are about
    2 million cells. The checker of the product tree (28,024 cells) is now
    larger than the tree it checks.
