@@ -128,7 +128,7 @@ access. Placement rules, which lkb_seq follows and assertions check:
 - An operation never writes a bank that it reads.
 - MD carries only N, Ñ and N'. They enter either as modulus streams or, in the
   N'·N product of setup, as the A and B operands.
-- SEQ_E reads only while no datapath operation is in flight.
+- SEQ_E reads only while no operation that reads or writes HB is in flight.
 
 Sideband
 ~~~~~~~~
@@ -217,9 +217,9 @@ chain, the modulus context, four lengths in words (``len_a``, ``len_b``,
 ``len_n`` and ``len_d``) and three operands (A, B, D), each a bank, word address
 and slot id.
 
-Lengths must lie in 1 <= ``len_a`` <= MAX_WORDS + 2 and 1 <= ``len_n`` <=
-MAX_WORDS. lkb_mmarray raises ``ARR_CTL`` for a length outside that range
-instead of computing with it.
+Lengths must lie in 1 <= ``len_a`` <= MAX_WORDS + 2, 1 <= ``len_b`` <=
+MAX_WORDS + 1 and 1 <= ``len_n`` <= MAX_WORDS. lkb_mmarray raises ``ARR_CTL``
+for a length outside that range instead of computing with it.
 
 ========  =========================================================================
 Opcode    Result

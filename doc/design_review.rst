@@ -144,10 +144,12 @@ Second reading
        decoders at once. The job length register has the same weakness.
      - High
      - Each exponent row is read twice into separate registers feeding the two
-       decoders. The job lengths are held twice and compared, and the expected
-       operation count comes from the second copy.
-     - ``test-top-fault`` ``r2_exponent`` (rolled back, correct result) and
-       ``r2_length`` (rolled back twice, then FAULT with no output).
+       decoders. The job lengths and the rest of the job state are held under
+       SECDED and written back corrected, so a single flip never reaches the
+       program.
+     - ``test-top-fault`` ``r2_exponent`` (rolled back, correct result),
+       ``r2_length`` and ``len_flip`` (a single flip is corrected and the job
+       completes; a double flip ends in FAULT with no output).
    * - R3
      - After a lock or zeroize, a completed signature reads as zeros with OKAY,
        because its slot is still open while the sweep cleared it.
@@ -171,3 +173,93 @@ Second reading
      - Slot tags are stored with SECDED, corrected on read and written back.
      - ``test-top-fault`` ``r5_tag`` (a flipped tag bit after the window
        precompute, the job completes).
+
+Review of the first landing
+---------------------------
+
+The first complete block was read as a production design. Each finding below
+came with a failing case, and each fix has its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - The array took one multiplication at a time, so the p and q chains of
+       RSA_CRT never overlapped and an RSA-2048 signature took 384,493 cycles.
+     - High
+     - Two schedules, one per chain, share the ring. The second operation
+       starts once the first has left slot 0, and the sequencer issues an MM
+       of either chain while the other chain's MM is in flight.
+     - ``test-datapath-full`` ``inflight``; ``test-top`` ``rsa2048`` and
+       ``test-top-perf`` against the limits.
+   * - L2
+     - The sequencer spent an extra cycle on control steps, read exponent rows
+       in line and set up the N context of RSA_CRT in full.
+     - Medium
+     - Look-ahead issue one cycle after a commit, exponent rows read in the
+       background, and R^2 mod N joined from the prime contexts by Garner.
+     - ``test-seq`` (issue gap checked after every commit); ``test-top``.
+   * - L3
+     - A retired PE passed its words on through a mux, so words crossed
+       several PEs in one cycle (-6,505 ps at 480 MHz), and a ring of two
+       active PEs at s = 127 overflowed the ring buffer.
+     - High
+     - A registered bypass beside every PE, outside it, with the delay of one
+       start spacing; passes are scheduled by physical slot, so the ring
+       buffer size holds for every mask.
+     - ``test-datapath-full`` ``mmfew``; ``make synth-reduced``.
+   * - L4
+     - Synthesis merged the duplicated quotient adder with the main one and
+       tied PE_QADD low. Other duplicates and the state codes could go the
+       same way.
+     - High
+     - Every duplicate and checker sits in a kept module or is held
+       complemented, and no state register is re-encoded.
+     - Netlist check of ``make synth``, ``make synth-reduced`` and
+       ``make synth-pe``.
+   * - L5
+     - lkb_fadd's vector results were tagged on trust: a flipped CANON or DBL
+       result, or a flipped shared control register, was released with
+       status OK.
+     - High
+     - Each vector result's residue is predicted from the operand residues
+       and the final carry or branch and checked before commit. The shared
+       control registers carry parity and the flags a second derivation.
+     - ``test-top-fault`` ``vec_faults`` and ``fadd_ctl``;
+       ``test-fadd-smoke``, ``test-resid-smoke``.
+   * - L6
+     - A stuck fix-bus bit also raised PE_CSA naming the fix PE, and a PE whose
+       fault showed only in fix passes was never named.
+     - High
+     - The PE checks the fix-bus word's parity at its own input and reports
+       FIXBUS with no PE. The fix pass has its own residue check, which names
+       the PE.
+     - ``test-top-fault`` ``fixbus_perm`` (no PE retired) and ``fixpass_pe``
+       (that PE retired, correct result); ``mmarray_smoke``.
+   * - L7
+     - A flip on the write path during exponentiation was committed with a
+       good tag, and every retry of the next operation read the bad data.
+     - High
+     - The residue of the words at the SECDED encoder is checked against the
+       result's residue before commit, so the producing operation is retried.
+     - ``test-top-fault`` ``wrpath_flip``; ``test-opmem``.
+   * - L8
+     - The valid bits of the slot tags had no code, so one flip failed every
+       retry of a read of that slot.
+     - Medium
+     - The 64 valid bits share one SECDED word, corrected and written back.
+     - ``test-top-fault`` ``tagvalid_flip``; ``test-resid-smoke``.
+   * - L9
+     - The PE's pass counters were single, and an MM's len_b was not range
+       checked.
+     - Medium
+     - Complemented counter copies compared every cycle; len_b checked like
+       the other lengths.
+     - ``mmarray_smoke``; ``test-datapath`` ``fault_len``; ``test-top-fault``
+       ``mm_lenb``.
