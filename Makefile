@@ -9,11 +9,17 @@ JOBS ?= $(shell nproc)
 
 export TMPDIR ?= /tmp
 
+# Under make -j, Verilator's C++ build takes its jobs from make's own job
+# slots, so that parallel builds share the cores instead of each starting JOBS
+# compilers. Run alone, a build uses JOBS cores.
+VL_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
+
 RTL_DIR := rtl
 BUILDS := full reduced formal
 
 UNIT_TESTS :=
 TOP_TESTS :=
+CI_FIRST :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
@@ -47,10 +53,8 @@ elab-%:
 clean:
 	rm -rf $(BUILD)
 
-# What CI runs
+# What CI runs. The four targets run side by side under make -j, and the two
+# full-size models come first because they are the longest builds.
 .PHONY: ci
-ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) test
-	$(MAKE) mutants
+ci: $(CI_FIRST) test mutants lint elab
+	@echo "ci: lint, elab, test and mutants passed"

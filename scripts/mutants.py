@@ -2,9 +2,9 @@
 """Draw and run the one-line RTL mutants listed in dv/mutants/mutants.tsv."""
 
 import argparse
-import concurrent.futures
 import csv
 import glob
+import math
 import os
 import re
 import shutil
@@ -24,18 +24,21 @@ UNITS = {
     "fmgr": ["lkb_fmgr*.v", "lkb_elog*.v"],
 }
 
+# The datapath units run the reduced build of their test; the full build takes
+# minutes to compile for each mutant
 TESTS = {
     "regs": "test-regs",
     "opmem": "test-opmem",
     "seq": "test-seq",
-    "mmarray": "test-datapath",
-    "fadd": "test-datapath",
-    "resid": "test-datapath",
+    "mmarray": "test-datapath-reduced",
+    "fadd": "test-datapath-reduced",
+    "resid": "test-datapath-reduced",
     "fmgr": "test-fmgr",
 }
 
-# Rows per unit; the total is 30
+# Rows per unit; the total is 30, and 15 of them are in control logic
 SHARE = {"regs": 5, "opmem": 4, "seq": 4, "mmarray": 5, "fadd": 4, "resid": 4, "fmgr": 4}
+CONTROL_ROWS = 15
 
 # Fixed operator list, tried in this order on the drawn line
 OPERATORS = [
@@ -69,11 +72,22 @@ SKIP = re.compile(
     r"else\s*$|generate|endgenerate|genvar|integer|function|endfunction|default)"
 )
 
+# Statuses that a run records
+GONE = "line gone"
+NO_BUILD = "does not build"
+# A survivor that still needs a test is reported and listed as a known issue,
+# and does not fail the run
+KNOWN = "known issue"
 
-def candidates(unit):
+
+def code(text):
+    return text.split("//")[0].strip()
+
+
+def candidates(unit, rtl="rtl"):
     rows = []
     for pattern in UNITS[unit]:
-        for path in sorted(glob.glob(os.path.join("rtl", pattern))):
+        for path in sorted(glob.glob(os.path.join(rtl, pattern))):
             with open(path) as handle:
                 for number, text in enumerate(handle, 1):
                     body = text.split("//")[0].rstrip()
@@ -107,36 +121,71 @@ def shuf(lines, count):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def locate(row, rtl="rtl"):
+    """Line number of the row's text in the RTL, or None if the line is gone.
+
+    A line that has moved is found again by its text, if that text occurs
+    exactly once in the file.
+    """
+    path = os.path.join(rtl, os.path.relpath(row["file"], "rtl"))
+    if not os.path.exists(path):
+        return None
+    with open(path) as handle:
+        lines = handle.readlines()
+    number = int(row["line"])
+    if number <= len(lines) and code(lines[number - 1]) == row["old"]:
+        return number
+    matches = [i + 1 for i, text in enumerate(lines) if code(text) == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def draw(args):
-    existing = read_table()
+    """Drop rows whose line is gone or that do not build, then draw new rows
+    until every unit has its share again. Kept rows are never changed except
+    for the line number of a line that moved."""
+    existing = []
+    for row in read_table():
+        number = locate(row)
+        if number is None or row["status"] == NO_BUILD:
+            print(f"row {row['id']} leaves the table: "
+                  f"{'its line is gone' if number is None else 'it does not build'}")
+            continue
+        if str(number) != row["line"]:
+            print(f"row {row['id']} follows its line from {row['line']} to {number}")
+            row["line"] = str(number)
+        existing.append(row)
+
     taken = {(row["file"], row["line"]) for row in existing}
-    next_id = 1 + max([int(row["id"]) for row in existing] or [0])
-    control_left = 15 - sum(1 for row in existing if row["class"] == "control")
+    next_id = 1 + max([int(row["id"]) for row in read_table()] or [0])
+    control_left = max(CONTROL_ROWS - sum(1 for row in existing if row["class"] == "control"), 0)
+    wants = {unit: SHARE[unit] - sum(1 for row in existing if row["unit"] == unit)
+             for unit in sorted(SHARE)}
+    want_left = sum(want for want in wants.values() if want > 0)
     new_rows = []
-    for index, unit in enumerate(sorted(SHARE)):
-        want = SHARE[unit] - sum(1 for row in existing if row["unit"] == unit)
+    for unit, want in wants.items():
         if want <= 0:
             continue
         pool = [c for c in candidates(unit) if (c[0], str(c[1])) not in taken]
         control = [c for c in pool if c[3] == "control"]
         data = [c for c in pool if c[3] == "data"]
-        ctl_want = min(len(control), (want + 1 - (index % 2)) // 2, max(control_left, 0))
+        ctl_want = min(len(control), control_left, math.ceil(want * control_left / want_left))
         keys = {f"{c[0]}:{c[1]}": c for c in pool}
         picked = shuf([f"{c[0]}:{c[1]}" for c in control], ctl_want)
         picked += shuf([f"{c[0]}:{c[1]}" for c in data], want - len(picked))
-        control_left -= ctl_want
+        control_left -= sum(1 for key in picked if keys[key][3] == "control")
+        want_left -= want
         for key in picked:
             path, number, body, kind = keys[key]
             match, replacement = first_operator(body)
-            old = body.strip()
-            new = (body[:match.start()] + replacement + body[match.end():]).strip()
             new_rows.append({
                 "id": str(next_id), "unit": unit, "class": kind, "file": path,
-                "line": str(number), "old": old, "new": new, "test": TESTS[unit],
-                "status": "not run", "reason": ""})
+                "line": str(number), "old": body.strip(),
+                "new": (body[:match.start()] + replacement + body[match.end():]).strip(),
+                "test": TESTS[unit], "status": "not run", "reason": ""})
             next_id += 1
     write_table(existing + new_rows)
-    print(f"drew {len(new_rows)} rows into {TABLE}")
+    print(f"drew {len(new_rows)} rows into {TABLE}, which now has {len(existing) + len(new_rows)}")
+    return 0
 
 
 def read_table():
@@ -151,7 +200,8 @@ def write_table(rows):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w") as handle:
         handle.write("# Deliberate test bugs: each row is applied to a copy of rtl/, never to the product.\n")
-        handle.write("# Drawn by scripts/mutants.py draw; rows are only added, and leave only if they do not build.\n")
+        handle.write("# Drawn by scripts/mutants.py draw; rows are only added, and leave only if they do not"
+                     " build or their line is gone.\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in rows:
@@ -159,75 +209,165 @@ def write_table(rows):
 
 
 def apply(row, workdir):
-    rtl_copy = os.path.join(workdir, "rtl")
     if os.path.exists(workdir):
         shutil.rmtree(workdir)
+    rtl_copy = os.path.join(workdir, "rtl")
+    number = locate(row)
+    if number is None:
+        return None
     shutil.copytree("rtl", rtl_copy)
     target = os.path.join(rtl_copy, os.path.relpath(row["file"], "rtl"))
     with open(target) as handle:
         lines = handle.readlines()
-    number = int(row["line"])
-    if number > len(lines) or lines[number - 1].split("//")[0].strip() != row["old"]:
-        # The line may have moved; it is gone only if its text is not there
-        # exactly once
-        matches = [i + 1 for i, text in enumerate(lines) if text.split("//")[0].strip() == row["old"]]
-        if len(matches) != 1:
-            return None
-        number = matches[0]
     lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
     return rtl_copy
 
 
-def classify(log, code):
-    """Killed only by the testbench's own checks or its cycle watchdog."""
-    results = re.findall(r"(\d+) passed, (\d+) failed", log)
-    if results and any(int(f) > 0 for _, f in results):
-        return "killed"
-    # A bound assertion or the cycle watchdog stopped the simulation
-    if "%Error: Exiting due to" not in log and re.search(r"^Aborting\.\.\.|watchdog", log, re.M | re.I):
-        return "killed"
-    if code == 0 and results:
+RESULT = re.compile(r"^(\d+) passed, (\d+) failed", re.M)
+# A bound checker lives in rtl/checkers/ and is named after its module
+ASSERTION = re.compile(r"%(Error|Fatal): (\S*/)?lkb_\w+_chk\.sv:\d+")
+# The testbench's own assertions count as testbench failures
+TB_ASSERTION = re.compile(r"%(Error|Fatal): \S+:\d+: Assertion failed")
+
+
+def evidence(workdir):
+    """How the testbench caught the mutant, from the logs of its test runs."""
+    kinds = set()
+    for path in glob.glob(os.path.join(workdir, "**", "*.log"), recursive=True):
+        if os.path.basename(path) in ("build.log", "mutant.log"):
+            continue
+        # A run whose own verdict is a pass or a known issue did not catch it
+        if os.path.exists(path + ".verdict"):
+            with open(path + ".verdict") as handle:
+                if handle.read().strip() in ("pass", "known"):
+                    continue
+        with open(path, errors="replace") as handle:
+            text = handle.read()
+        if ASSERTION.search(text):
+            kinds.add("assertion")
+        elif TB_ASSERTION.search(text):
+            kinds.add("testbench")
+        if any(int(failed) > 0 for _, failed in RESULT.findall(text)):
+            kinds.add("watchdog" if re.search(r"watchdog", text, re.I) else "testbench")
+    return kinds
+
+
+def build_failed(workdir):
+    for path in glob.glob(os.path.join(workdir, "**", "build.log"), recursive=True):
+        with open(path, errors="replace") as handle:
+            if re.search(r"^%Error", handle.read(), re.M):
+                return True
+    return False
+
+
+def classify(workdir, code):
+    """Killed only by a failing test: a testbench check, a bound assertion or
+    the testbench's cycle watchdog. A build error is not a kill."""
+    if code == 0:
         return "survived"
-    return "error"
+    if build_failed(workdir):
+        return NO_BUILD
+    kinds = evidence(workdir)
+    if not kinds:
+        return "error: the test failed without a test verdict"
+    return "killed by " + " and ".join(sorted(kinds))
 
 
 def run_one(row, args):
     workdir = os.path.abspath(os.path.join(args.build, "mutants", "m" + row["id"]))
     rtl_copy = apply(row, workdir)
     if rtl_copy is None:
-        return "line gone"
-    command = ["make", "-s", row["test"], f"RTL_DIR={rtl_copy}", f"BUILD={workdir}"]
-    try:
-        done = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
-        log, code = done.stdout + done.stderr, done.returncode
-        verdict = classify(log, code)
-    except subprocess.TimeoutExpired:
-        verdict, log = "error", "wall-clock time-out"
-    with open(os.path.join(workdir, "run.log"), "w") as handle:
+        verdict, log = GONE, ""
+    else:
+        command = ["make", "-s", row["test"], f"RTL_DIR={rtl_copy}", f"BUILD={workdir}"]
+        try:
+            done = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
+            log = done.stdout + done.stderr
+            verdict = classify(workdir, done.returncode)
+        except subprocess.TimeoutExpired:
+            verdict, log = "error: wall-clock time-out", ""
+    os.makedirs(workdir, exist_ok=True)
+    with open(os.path.join(workdir, "mutant.log"), "w") as handle:
         handle.write(log)
+    with open(os.path.join(workdir, "verdict"), "w") as handle:
+        handle.write(verdict + "\n")
     return verdict
 
 
-def run(args):
+def selected(args):
     rows = read_table()
-    units = set(args.units.split()) if args.units else set()
-    selected = [row for row in rows if row["unit"] in units]
-    if not selected:
+    if args.ids:
+        ids = set(args.ids.split())
+        return [row for row in rows if row["id"] in ids]
+    units = set(args.units.split())
+    return [row for row in rows if row["unit"] in units]
+
+
+def report(args):
+    """Print every verdict and fail unless each row is killed, or survives
+    with a waiver."""
+    rows = selected(args)
+    if not rows:
         print("no mutant rows for units: " + (args.units or "(none)"))
         return 1
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, args), selected))
     failures = 0
-    for row, verdict in zip(selected, verdicts):
-        waived = row["status"] == "waived"
-        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']}: {verdict}"
-              + (" (waived: " + row["reason"] + ")" if waived and verdict == "survived" else ""))
-        if verdict != "killed" and not (verdict == "survived" and waived):
+    known = 0
+    verdicts = {}
+    for row in rows:
+        path = os.path.join(args.build, "mutants", "m" + row["id"], "verdict")
+        verdict = open(path).read().strip() if os.path.exists(path) else "error: no verdict"
+        verdicts[row["id"]] = verdict
+        note = ""
+        if verdict == "survived" and row["status"] in ("waived", KNOWN):
+            note = f" ({row['status']}: {row['reason']})"
+        print(f"mutant {row['id']} {row['unit']} {row['file']}:{row['line']} ({row['test']}): {verdict}{note}")
+        if verdict == "survived" and row["status"] == KNOWN:
+            known += 1
+        elif not verdict.startswith("killed") and not note:
             failures += 1
-    killed = len(selected) - failures
-    print(f"mutants: {killed} passed, {failures} failed")
+    print(f"mutants: {len(rows) - failures - known} passed, {failures} failed, {known} known issues")
+    if args.record:
+        table = read_table()
+        for row in table:
+            verdict = verdicts.get(row["id"])
+            if verdict and not (row["status"] in ("waived", KNOWN) and verdict == "survived"):
+                row["status"] = verdict
+        write_table(table)
+    return 1 if failures else 0
+
+
+def eqy(args):
+    """Check each selected row for equivalence with eqy: the module that holds
+    the line, original against mutant, with the unit's other files around it."""
+    failures = 0
+    for row in selected(args):
+        workdir = os.path.abspath(os.path.join(args.build, "mutants", "eqy" + row["id"]))
+        rtl_copy = apply(row, os.path.join(workdir, "gate"))
+        if rtl_copy is None:
+            print(f"mutant {row['id']}: {GONE}")
+            failures += 1
+            continue
+        with open(row["file"]) as handle:
+            top = re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
+        sections = []
+        for name, rtl in (("gold", os.path.abspath("rtl")), ("gate", rtl_copy)):
+            files = sorted({path for pattern in UNITS[row["unit"]]
+                            for path in glob.glob(os.path.join(rtl, pattern))})
+            sections.append(f"[{name}]\nread_slang -I{rtl} {' '.join(files)} --top {top}\n"
+                            f"prep -top {top}\nmemory_map\nopt_clean\n")
+        config = os.path.join(workdir, "check.eqy")
+        with open(config, "w") as handle:
+            handle.write("\n".join(sections))
+            handle.write("\n[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n")
+        done = subprocess.run(["eqy", "-f", config], cwd=workdir, capture_output=True, text=True)
+        with open(os.path.join(workdir, "eqy.log"), "w") as handle:
+            handle.write(done.stdout + done.stderr)
+        proved = done.returncode == 0 and "DONE (PASS" in done.stdout
+        print(f"mutant {row['id']} {top}: " + ("equivalent" if proved else
+              f"not proven equivalent (eqy returned {done.returncode}, see {workdir}/eqy.log)"))
+        failures += 0 if proved else 1
     return 1 if failures else 0
 
 
@@ -235,16 +375,26 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     sub.add_parser("draw")
-    runner = sub.add_parser("run")
-    runner.add_argument("--units", default="")
-    runner.add_argument("--build", default="build")
-    runner.add_argument("--timeout", type=int, default=1200)
-    runner.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    for name in ("ids", "run", "report", "eqy"):
+        command = sub.add_parser(name)
+        command.add_argument("--units", default="")
+        command.add_argument("--ids", default="")
+        command.add_argument("--build", default="build")
+        command.add_argument("--timeout", type=int, default=1800)
+        command.add_argument("--record", action="store_true")
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args)
+        return draw(args)
+    if args.command == "ids":
+        print(" ".join(row["id"] for row in selected(args)))
         return 0
-    return run(args)
+    if args.command == "eqy":
+        return eqy(args)
+    if args.command == "run":
+        for row in selected(args):
+            print(f"mutant {row['id']}: {run_one(row, args)}")
+        return 0
+    return report(args)
 
 
 if __name__ == "__main__":

@@ -3,9 +3,9 @@
 TOP_TB_SRC := dv/tb/lkb_tb_if.sv dv/tb/lkb_tb_pkg.sv dv/tb/lkb_tb_top.sv dv/tb/lkb_fault_inject.sv \
   dv/tb/lkb_bn_dpi.c
 TOP_CHECKERS := $(sort $(wildcard $(RTL_DIR)/checkers/*.sv))
-TOP_TB_DEPS := $(TOP_TB_SRC) $(wildcard dv/tb/*.svh) $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/*.f \
-  $(RTL_DIR)/checkers/*.sv $(RTL_DIR)/models/*.v)
-TOP_VFLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique -j $(JOBS) \
+TOP_RTL_DEPS := $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/*.f $(RTL_DIR)/checkers/*.sv $(RTL_DIR)/models/*.v)
+TOP_TB_DEPS := $(TOP_TB_SRC) $(wildcard dv/tb/*.svh) $(TOP_RTL_DEPS)
+TOP_VFLAGS := --binary --timing --assert -Wno-fatal --x-assign unique --x-initial unique $(VL_JOBS) \
   -I$(RTL_DIR) -Idv/tb --top-module lkb_tb_top -LDFLAGS -lcrypto
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+quiet
 TOP_SEED ?= 1
@@ -26,6 +26,7 @@ TOP_WATCHDOG_full := 1500000
 TOP_WATCHDOG_perf := 20000000
 
 TOP_TESTS += test-top test-top-fault
+CI_FIRST += $(BUILD)/top-full/Vlkb_tb_top
 
 .PHONY: test-top test-top-perf test-top-fault
 
@@ -35,9 +36,38 @@ test-top: $(addprefix top-run-reduced-,$(TOP_REDUCED_TESTS)) $(addprefix top-run
 test-top-perf: $(addprefix top-run-perf-,$(TOP_PERF_TESTS))
 	@echo "test-top-perf: all long top-level runs passed"
 
-$(BUILD)/top-%/Vlkb_tb_top: $(TOP_TB_DEPS)
+# File lists with their paths under RTL_DIR, so that a mutant run builds its own copy
+$(BUILD)/top-%/files.f: $(RTL_DIR)/lkb_%.f
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VFLAGS) $(TOP_DEFS_$*) -f $(RTL_DIR)/lkb_$*.f $(TOP_CHECKERS) $(TOP_TB_SRC) --Mdir $(@D) -o Vlkb_tb_top \
+	sed -e 's#^rtl/#$(RTL_DIR)/#' $< > $@
+
+$(BUILD)/top-reduced/Vlkb_tb_top: $(BUILD)/top-reduced/files.f $(TOP_TB_DEPS)
+	$(VERILATOR) $(TOP_VFLAGS) $(TOP_DEFS_reduced) -f $< $(TOP_CHECKERS) $(TOP_TB_SRC) --Mdir $(@D) -o Vlkb_tb_top \
+	  > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+
+# The full-size model verilates the PE once, as a library behind a generated
+# wrapper, because a flat build emits a copy of the PE for each of the 32
+# instances. The library is compiled with -O2 because the PEs take most of the
+# simulation time. Nothing can reach inside a library PE, so this model leaves
+# out the fault injector and any checker bound to the PE goes into the library.
+# Fault tests run on the reduced model.
+TOP_PE_DIR := $(BUILD)/top-full/pe
+TOP_PE_LIB := $(TOP_PE_DIR)/liblkb_mmpe.a
+TOP_PE_CHECKERS = $(shell grep -l '^bind lkb_mmpe ' $(TOP_CHECKERS) /dev/null)
+TOP_FULL_TB_SRC := $(filter-out %/lkb_fault_inject.sv,$(TOP_TB_SRC))
+
+$(TOP_PE_LIB): $(BUILD)/top-full/files.f $(TOP_RTL_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --build --no-timing --assert -Wno-fatal --x-assign unique --x-initial unique $(VL_JOBS) \
+	  -CFLAGS -O2 $(TOP_DEFS_full) -I$(RTL_DIR) --top-module lkb_mmpe --lib-create lkb_mmpe --prefix Vlkb_mmpe_lib \
+	  -f $< $(TOP_PE_CHECKERS) --Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+
+$(BUILD)/top-full/top.f: $(BUILD)/top-full/files.f
+	grep -v '/lkb_mmpe\.v$$' $< > $@
+
+$(BUILD)/top-full/Vlkb_tb_top: $(BUILD)/top-full/top.f $(TOP_PE_LIB) $(TOP_TB_DEPS)
+	$(VERILATOR) $(TOP_VFLAGS) $(TOP_DEFS_full) -f $< $(TOP_PE_DIR)/lkb_mmpe.sv $(abspath $(TOP_PE_LIB)) \
+	  $(filter-out $(TOP_PE_CHECKERS),$(TOP_CHECKERS)) $(TOP_FULL_TB_SRC) --Mdir $(@D) -o Vlkb_tb_top \
 	  > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # Known issues, listed in doc/verification.rst. A run of a test in
@@ -47,36 +77,44 @@ $(BUILD)/top-%/Vlkb_tb_top: $(TOP_TB_DEPS)
 TOP_KNOWN_TARGET_MISS := rsa2048
 TOP_KNOWN_FAIL :=
 
-# $(1) build, $(2) test, $(3) make target, $(4) watchdog, $(5) extra plusargs
+# $(1) build, $(2) test, $(3) make target, $(4) watchdog, $(5) extra plusargs,
+# $(6) keep going. The verdict (pass, known or fail) goes next to the log. A
+# failing run fails its make target unless $(6) is set.
 define top_run
-	@log=$(BUILD)/top-$(1)/$(3)-$(2).log; \
+	@log=$(BUILD)/top-$(1)/$(3)-$(2).log; rm -f $$log.verdict; \
 	$(BUILD)/top-$(1)/Vlkb_tb_top +TEST=$(2) +SEED=$(TOP_SEED) +TARGET=$(3) +WATCHDOG=$(4) $(TOP_RUN_FLAGS) $(5) \
 	  > $$log 2>&1; rc=$$?; \
 	last=$$(tail -n 1 $$log); \
 	echo "$(3) $(1) $(2): $$last"; \
 	grep -h -e '^target ' -e '^measured ' $$log || true; \
+	verdict=pass; \
 	if [ $$rc -ne 0 ] || ! echo "$$last" | grep -Eq '^[0-9]+ passed, [0-9]+ failed$$' \
 	  || ! echo "$$last" | grep -Eq ' 0 failed$$'; then \
 	  grep -m 20 -e FAIL -e Error $$log; \
 	  if echo " $(TOP_KNOWN_FAIL) " | grep -q " $(2) "; then \
-	    echo "$(3) $(1) $(2): known issue"; \
+	    verdict=known; echo "$(3) $(1) $(2): known issue"; \
 	  elif echo " $(TOP_KNOWN_TARGET_MISS) " | grep -q " $(2) " \
 	    && echo "$$last" | grep -Eq '^[0-9]+ passed, [0-9]+ failed$$' \
 	    && ! grep -e '^FAIL' $$log | grep -vq '^FAIL: target .* over the limit of'; then \
-	    echo "$(3) $(1) $(2): known issue, cycle target missed"; \
-	  else exit 1; fi; fi
+	    verdict=known; echo "$(3) $(1) $(2): known issue, cycle target missed"; \
+	  else verdict=fail; echo "$(3) $(1) $(2): FAILED"; fi; fi; \
+	echo $$verdict > $$log.verdict; \
+	[ $$verdict != fail ]$(if $(6), || true)
 endef
 
-# Fault tests run every case, then fail if any failed, so that one failing
-# case does not hide the others
-test-top-fault: $(BUILD)/top-reduced/Vlkb_tb_top
-	@failed=0; for t in $(TOP_FAULT_TESTS); do \
-	  $(MAKE) --no-print-directory top-fault-run-$$t || failed=$$((failed + 1)); done; \
-	if [ $$failed -ne 0 ]; then echo "test-top-fault: $$failed fault tests failed"; exit 1; fi
+# Fault tests run in parallel and every case runs, then the target fails if
+# any failed, so that one failing case does not hide the others
+TOP_FAULT_RUNS = $(addprefix top-fault-run-,$(TOP_FAULT_TESTS))
+
+test-top-fault: $(TOP_FAULT_RUNS)
+	@failed=""; for t in $(TOP_FAULT_TESTS); do \
+	  grep -qsx -e pass -e known $(BUILD)/top-reduced/test-top-fault-$$t.log.verdict || failed="$$failed $$t"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "test-top-fault: fault tests failed:$$failed"; exit 1; fi
 	@echo "test-top-fault: all fault tests passed"
 
 top-fault-run-%: $(BUILD)/top-reduced/Vlkb_tb_top
-	$(call top_run,reduced,$*,test-top-fault,$(TOP_WATCHDOG_reduced),)
+	$(call top_run,reduced,$*,test-top-fault,$(TOP_WATCHDOG_reduced),,keep going)
 
 top-run-reduced-%: $(BUILD)/top-reduced/Vlkb_tb_top
 	$(call top_run,reduced,$*,test-top,$(TOP_WATCHDOG_reduced),)

@@ -23,7 +23,7 @@ DP_DEPS = $(DP_RTL) $(DP_CHECKERS) $(DP_TB) $(DP_DIR)/lkb_dp_faults.svh $(RTL_DI
 DP_VFLAGS = --binary --timing --assert -Wno-fatal \
 	--x-assign unique --x-initial unique \
 	-I$(RTL_DIR) -I$(DP_DIR) --top-module lkb_dp_tb \
-	--output-split 20000 --output-split-cfuncs 2000 -j 0
+	--output-split 20000 --output-split-cfuncs 2000 $(VL_JOBS)
 
 DP_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
@@ -41,6 +41,7 @@ DP_KNOWN_FAIL_full := mmfew inflight
 DP_DEFINES_reduced := +define+LKB_NUM_PE=4 +define+LKB_MAX_WORDS=16
 DP_DEFINES_full :=
 
+.PRECIOUS: $(DP_BUILD)/%/tb
 $(DP_BUILD)/%/tb: $(DP_DEPS)
 	@mkdir -p $(DP_BUILD)/$*
 	$(VERILATOR) $(DP_VFLAGS) $(DP_DEFINES_$*) -Mdir $(DP_BUILD)/$*/obj -o ../tb \
@@ -51,29 +52,61 @@ $(DP_BUILD)/%/tb: $(DP_DEPS)
 DP_SEEDS_reduced := 1 2 3
 DP_SEEDS_full := 1
 
+# One make target per build, test and seed, so that the runs share the cores.
+# Each run writes its verdict (pass, known or fail) next to its log and never
+# fails on its own. The test target then counts the verdicts, and any failure
+# that is not a known issue fails it.
+DP_RUNS = $(foreach seed,$(DP_SEEDS_$(1)),$(foreach t,$(DP_TESTS),dp-run-$(1)-$(t)-$(seed)))
+
+# $(1) build, $(2) test, $(3) seed
+define dp_run
+	@log=$(DP_BUILD)/$(1)/$(2).$(3).log; rm -f $$log.verdict; \
+	$(DP_BUILD)/$(1)/tb +test=$(2) +seed=$(3) $(DP_RUNFLAGS) > $$log 2>&1; \
+	rc=$$?; \
+	last=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -1); \
+	if [ $$rc -eq 0 ] && echo "$$last" | grep -Eq '^[0-9]+ passed, 0 failed$$'; then \
+		verdict=pass; note=""; \
+	elif echo " $(DP_KNOWN_FAIL_$(1)) " | grep -q " $(2) "; then \
+		verdict=known; note="  (known issue)"; \
+	else \
+		verdict=fail; note="  FAILED"; \
+	fi; \
+	printf '%-8s %-13s seed %s  %s%s\n' $(1) $(2) $(3) "$${last:-no result line}" "$$note"; \
+	echo $$verdict > $$log.verdict
+endef
+
+dp-run-reduced-%: $(DP_BUILD)/reduced/tb
+	$(call dp_run,reduced,$(word 1,$(subst -, ,$*)),$(word 2,$(subst -, ,$*)))
+
+dp-run-full-%: $(DP_BUILD)/full/tb
+	$(call dp_run,full,$(word 1,$(subst -, ,$*)),$(word 2,$(subst -, ,$*)))
+
+# $(1) build
+define dp_summary
+	@fails=0; known=0; runs=0; \
+	for seed in $(DP_SEEDS_$(1)); do \
+		for t in $(DP_TESTS); do \
+			verdict=$$(cat $(DP_BUILD)/$(1)/$$t.$$seed.log.verdict 2>/dev/null); \
+			runs=$$((runs + 1)); \
+			case "$$verdict" in \
+				pass) ;; \
+				known) known=$$((known + 1)) ;; \
+				*) fails=$$((fails + 1)) ;; \
+			esac; \
+		done; \
+	done; \
+	echo "datapath $(1): $$((runs - fails - known)) passed, $$fails failed, $$known known issues"; \
+	test $$fails -eq 0
+endef
+
 .PHONY: test-datapath test-datapath-reduced test-datapath-full
 test-datapath: test-datapath-reduced test-datapath-full
 
 UNIT_TESTS += test-datapath-reduced test-datapath-full
+CI_FIRST += $(DP_BUILD)/full/tb
 
-test-datapath-reduced test-datapath-full: test-datapath-%: $(DP_BUILD)/%/tb
-	@fails=0; known=0; runs=0; \
-	for seed in $(DP_SEEDS_$*); do \
-		for t in $(DP_TESTS); do \
-			log=$(DP_BUILD)/$*/$$t.$$seed.log; \
-			$(DP_BUILD)/$*/tb +test=$$t +seed=$$seed $(DP_RUNFLAGS) > $$log 2>&1; \
-			rc=$$?; \
-			last=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $$log | tail -1); \
-			runs=$$((runs + 1)); \
-			if [ $$rc -eq 0 ] && echo "$$last" | grep -Eq '^[0-9]+ passed, 0 failed$$'; then \
-				note=""; \
-			elif echo " $(DP_KNOWN_FAIL_$*) " | grep -q " $$t "; then \
-				known=$$((known + 1)); note="  (known issue)"; \
-			else \
-				fails=$$((fails + 1)); note="  FAILED"; \
-			fi; \
-			printf '%-8s %-13s seed %s  %s%s\n' $* $$t $$seed "$${last:-no result line}" "$$note"; \
-		done; \
-	done; \
-	echo "datapath $*: $$((runs - fails - known)) passed, $$fails failed, $$known known issues"; \
-	test $$fails -eq 0
+test-datapath-reduced: $(call DP_RUNS,reduced)
+	$(call dp_summary,reduced)
+
+test-datapath-full: $(call DP_RUNS,full)
+	$(call dp_summary,full)

@@ -12,7 +12,7 @@ SEQ_SRC := $(RTL_DIR)/lkb_seq.v $(RTL_DIR)/lkb_seq_ucode.v $(RTL_DIR)/lkb_seq_de
 
 $(SEQ_BUILD)/tb_seq: $(SEQ_SRC) $(SEQ_TB_DIR)/seq_cases.svh $(RTL_DIR)/lkb_defs.vh
 	@mkdir -p $(SEQ_BUILD)
-	$(VERILATOR) --binary --timing --assert -Wno-fatal -j 0 --x-assign unique --x-initial unique \
+	$(VERILATOR) --binary --timing --assert -Wno-fatal $(VL_JOBS) --x-assign unique --x-initial unique \
 		-I$(RTL_DIR) -I$(SEQ_TB_DIR) -DLKB_MAX_WORDS=8 --top-module tb_seq \
 		--Mdir $(SEQ_BUILD)/obj -o ../tb_seq $(SEQ_SRC) > $(SEQ_BUILD)/build.log 2>&1 \
 		|| (tail -40 $(SEQ_BUILD)/build.log; exit 1)
