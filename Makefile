@@ -14,6 +14,15 @@ export TMPDIR ?= /tmp
 # compilers. Run alone, a build uses JOBS cores.
 VL_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
 
+# Verilator's C++ goes through ccache where it is installed. A mutant run
+# rebuilds its unit's testbench with one line changed, so nearly every object
+# comes from the cache. The cache lives in the build folder and starts empty.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 RTL_DIR := rtl
 BUILDS := full reduced formal
 

@@ -1,17 +1,23 @@
 # Mutant runs: each unit's share of dv/mutants/mutants.tsv against its own test
 
 MUTANT_UNITS ?= opmem regs fmgr seq
-MUTANT_IDS := $(shell python3 scripts/mutants.py ids --units "$(MUTANT_UNITS)")
+MUTANT_ROWS := $(shell python3 scripts/mutants.py ids --units "$(MUTANT_UNITS)")
+MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 
 .PHONY: mutants mutants-draw
 
 # One make target per row, so that the rows share the cores with everything
-# else, and then one report that fails unless every row is killed or waived
+# else, and then one report that fails unless every row is killed, waived or
+# listed as a known issue
 mutants: $(addprefix mutant-run-,$(MUTANT_IDS))
 	python3 scripts/mutants.py report --units "$(MUTANT_UNITS)" --build $(BUILD)
 
 mutant-run-%:
 	@python3 scripts/mutants.py run --ids $* --build $(BUILD)
+
+# A row waits for its unit's own test to pass, which also fills the compiler
+# cache with the unchanged objects of its testbench
+$(foreach row,$(MUTANT_ROWS),$(eval mutant-run-$(subst :,: | ,$(row))))
 
 # Drop the rows whose line is gone or that do not build, and draw new rows
 # until every unit has its share again

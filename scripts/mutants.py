@@ -338,9 +338,28 @@ def report(args):
     return 1 if failures else 0
 
 
+def eqy_read(rtl, row, args):
+    """Yosys commands that read one side: the module that holds the line with
+    its unit's files, or with --design the whole lkb_top of one build, with
+    the SRAM macro as a black box as in the elaboration check."""
+    if not args.design:
+        with open(os.path.join(rtl, os.path.relpath(row["file"], "rtl"))) as handle:
+            top = re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
+        files = sorted({path for pattern in UNITS[row["unit"]]
+                        for path in glob.glob(os.path.join(rtl, pattern))})
+        return top, f"read_slang -I{rtl} {' '.join(files)} --top {top}\n"
+    with open(os.path.join("rtl", f"lkb_{args.design}.f")) as handle:
+        entries = [line.strip() for line in handle if line.strip() and not line.startswith("//")]
+    defines = " ".join("-D " + entry[len("+define+"):] for entry in entries if entry.startswith("+define+"))
+    files = " ".join(os.path.join(rtl, os.path.relpath(entry, "rtl")) for entry in entries
+                     if entry.startswith("rtl/") and "/models/" not in entry)
+    macro = os.path.join(os.environ.get("FLOW_HOME", ""), "platforms/asap7/lib/NLDM/fakeram7_2048x39.lib")
+    return "lkb_top", f"read_liberty -lib {macro}\nread_slang -I{rtl} {defines} {files} --top lkb_top\n"
+
+
 def eqy(args):
-    """Check each selected row for equivalence with eqy: the module that holds
-    the line, original against mutant, with the unit's other files around it."""
+    """Check each selected row for equivalence with eqy, original against
+    mutant."""
     failures = 0
     for row in selected(args):
         workdir = os.path.abspath(os.path.join(args.build, "mutants", "eqy" + row["id"]))
@@ -349,14 +368,10 @@ def eqy(args):
             print(f"mutant {row['id']}: {GONE}")
             failures += 1
             continue
-        with open(row["file"]) as handle:
-            top = re.search(r"^module\s+(\w+)", handle.read(), re.M).group(1)
         sections = []
         for name, rtl in (("gold", os.path.abspath("rtl")), ("gate", rtl_copy)):
-            files = sorted({path for pattern in UNITS[row["unit"]]
-                            for path in glob.glob(os.path.join(rtl, pattern))})
-            sections.append(f"[{name}]\nread_slang -I{rtl} {' '.join(files)} --top {top}\n"
-                            f"prep -top {top}\nmemory_map\nopt_clean\n")
+            top, read = eqy_read(rtl, row, args)
+            sections.append(f"[{name}]\n{read}prep -top {top}\nmemory_map\nopt_clean\n")
         config = os.path.join(workdir, "check.eqy")
         with open(config, "w") as handle:
             handle.write("\n".join(sections))
@@ -382,11 +397,12 @@ def main():
         command.add_argument("--build", default="build")
         command.add_argument("--timeout", type=int, default=1800)
         command.add_argument("--record", action="store_true")
+        command.add_argument("--design", default="", choices=["", "formal", "reduced", "full"])
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args)
     if args.command == "ids":
-        print(" ".join(row["id"] for row in selected(args)))
+        print(" ".join(f"{row['id']}:{row['test']}" for row in selected(args)))
         return 0
     if args.command == "eqy":
         return eqy(args)
