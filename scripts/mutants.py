@@ -250,7 +250,11 @@ def evidence(workdir):
         elif TB_ASSERTION.search(text):
             kinds.add("testbench")
         if any(int(failed) > 0 for _, failed in RESULT.findall(text)):
-            kinds.add("watchdog" if re.search(r"watchdog", text, re.I) else "testbench")
+            failing = [line for line in text.splitlines() if re.search(r"\bFAIL", line)]
+            if any(re.search(r"watchdog", line, re.I) for line in failing):
+                kinds.add("watchdog")
+            if not failing or any(not re.search(r"watchdog", line, re.I) for line in failing):
+                kinds.add("testbench")
     return kinds
 
 
@@ -354,7 +358,8 @@ def eqy_read(rtl, row, args):
     files = " ".join(os.path.join(rtl, os.path.relpath(entry, "rtl")) for entry in entries
                      if entry.startswith("rtl/") and "/models/" not in entry)
     macro = os.path.join(os.environ.get("FLOW_HOME", ""), "platforms/asap7/lib/NLDM/fakeram7_2048x39.lib")
-    return "lkb_top", f"read_liberty -lib {macro}\nread_slang -I{rtl} {defines} {files} --top lkb_top\n"
+    boxes = " ".join(f"--blackboxed-module {name}" for name in args.blackbox.split())
+    return "lkb_top", f"read_liberty -lib {macro}\nread_slang -I{rtl} {defines} {boxes} {files} --top lkb_top\n"
 
 
 def eqy(args):
@@ -362,6 +367,17 @@ def eqy(args):
     mutant."""
     failures = 0
     for row in selected(args):
+        # A black box is the same on both sides only if it holds none of the
+        # row's unit, so modules of the row's own unit are refused
+        own = set()
+        for pattern in UNITS[row["unit"]]:
+            for path in glob.glob(os.path.join("rtl", pattern)):
+                with open(path) as handle:
+                    own.update(re.findall(r"^module\s+(\w+)", handle.read(), re.M))
+        if own & set(args.blackbox.split()):
+            print(f"mutant {row['id']}: cannot black-box {' '.join(sorted(own & set(args.blackbox.split())))}")
+            failures += 1
+            continue
         workdir = os.path.abspath(os.path.join(args.build, "mutants", "eqy" + row["id"]))
         rtl_copy = apply(row, os.path.join(workdir, "gate"))
         if rtl_copy is None:
@@ -398,6 +414,7 @@ def main():
         command.add_argument("--timeout", type=int, default=1800)
         command.add_argument("--record", action="store_true")
         command.add_argument("--design", default="", choices=["", "formal", "reduced", "full"])
+        command.add_argument("--blackbox", default="")
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args)

@@ -49,8 +49,9 @@ $(BUILD)/top-reduced/Vlkb_tb_top: $(BUILD)/top-reduced/files.f $(TOP_TB_DEPS)
 # wrapper, because a flat build emits a copy of the PE for each of the 32
 # instances. The library is compiled with -O2 because the PEs take most of the
 # simulation time. Nothing can reach inside a library PE, so this model leaves
-# out the fault injector and any checker bound to the PE goes into the library.
-# Fault tests run on the reduced model.
+# out the fault injector, and the checkers are read into the library as well,
+# where those bound inside the PE take effect. Fault tests run on the reduced
+# model.
 TOP_PE_DIR := $(BUILD)/top-full/pe
 TOP_PE_LIB := $(TOP_PE_DIR)/liblkb_mmpe.a
 TOP_PE_CHECKERS = $(shell grep -l '^bind lkb_mmpe ' $(TOP_CHECKERS) /dev/null)
@@ -60,7 +61,7 @@ $(TOP_PE_LIB): $(BUILD)/top-full/files.f $(TOP_RTL_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) --cc --build --no-timing --assert -Wno-fatal --x-assign unique --x-initial unique $(VL_JOBS) \
 	  -CFLAGS -O2 $(TOP_DEFS_full) -I$(RTL_DIR) --top-module lkb_mmpe --lib-create lkb_mmpe --prefix Vlkb_mmpe_lib \
-	  -f $< $(TOP_PE_CHECKERS) --Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+	  -f $< $(TOP_CHECKERS) --Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 $(BUILD)/top-full/top.f: $(BUILD)/top-full/files.f
 	grep -v '/lkb_mmpe\.v$$' $< > $@

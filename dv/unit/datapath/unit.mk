@@ -41,10 +41,16 @@ DP_KNOWN_FAIL_full := mmfew inflight
 DP_DEFINES_reduced := +define+LKB_NUM_PE=4 +define+LKB_MAX_WORDS=16
 DP_DEFINES_full :=
 
+# The testbench reaches inside the PEs, so the full build keeps a flat copy of
+# the PE for each of the 32 instances and cannot use the PE library of the
+# top-level model. Its C++ is compiled at -O1, which takes about two thirds of
+# the compile time of Verilator's -Os.
+DP_CFLAGS_full := -CFLAGS -O1
+
 .PRECIOUS: $(DP_BUILD)/%/tb
 $(DP_BUILD)/%/tb: $(DP_DEPS)
 	@mkdir -p $(DP_BUILD)/$*
-	$(VERILATOR) $(DP_VFLAGS) $(DP_DEFINES_$*) -Mdir $(DP_BUILD)/$*/obj -o ../tb \
+	$(VERILATOR) $(DP_VFLAGS) $(DP_DEFINES_$*) $(DP_CFLAGS_$*) -Mdir $(DP_BUILD)/$*/obj -o ../tb \
 		$(DP_DIR)/lkb_dp_pkg.sv $(DP_RTL) $(DP_CHECKERS) $(DP_DIR)/lkb_dp_mem.sv \
 		$(DP_DIR)/lkb_dp_tb.sv $(DP_DIR)/lkb_dp_exit.c > $(DP_BUILD)/$*/build.log 2>&1 \
 		|| (tail -40 $(DP_BUILD)/$*/build.log; exit 1)
