@@ -12,7 +12,7 @@ export TMPDIR ?= /tmp
 # Under make -j, Verilator's C++ build takes its jobs from make's own job
 # slots, so that parallel builds share the cores instead of each starting JOBS
 # compilers. Run alone, a build uses JOBS cores.
-VL_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
+VL_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),--verilate-jobs $(JOBS),-j $(JOBS))
 
 # Verilator's C++ goes through ccache where it is installed. A mutant run
 # rebuilds its unit's testbench with one line changed, so nearly every object

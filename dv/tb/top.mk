@@ -37,13 +37,12 @@ test-top-perf: $(addprefix top-run-perf-,$(TOP_PERF_TESTS))
 	@echo "test-top-perf: all long top-level runs passed"
 
 # File lists with their paths under RTL_DIR, so that a mutant run builds its own copy
-$(BUILD)/top-%/files.f: $(RTL_DIR)/lkb_%.f
-	@mkdir -p $(@D)
-	sed -e 's#^rtl/#$(RTL_DIR)/#' $< > $@
+TOP_FILES = $(patsubst rtl/%,$(RTL_DIR)/%,$(shell grep -v '^//' $(RTL_DIR)/lkb_$(1).f))
 
-$(BUILD)/top-reduced/Vlkb_tb_top: $(BUILD)/top-reduced/files.f $(TOP_TB_DEPS)
-	$(VERILATOR) $(TOP_VFLAGS) $(TOP_DEFS_reduced) -f $< $(TOP_CHECKERS) $(TOP_TB_SRC) --Mdir $(@D) -o Vlkb_tb_top \
-	  > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+$(BUILD)/top-reduced/Vlkb_tb_top: $(TOP_TB_DEPS)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_VFLAGS) $(TOP_DEFS_reduced) $(call TOP_FILES,reduced) $(TOP_CHECKERS) $(TOP_TB_SRC) \
+	  --Mdir $(@D) -o Vlkb_tb_top > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # The full-size model verilates the PE once, as a library behind a generated
 # wrapper, because a flat build emits a copy of the PE for each of the 32
@@ -57,19 +56,16 @@ TOP_PE_LIB := $(TOP_PE_DIR)/liblkb_mmpe.a
 TOP_PE_CHECKERS = $(shell grep -l '^bind lkb_mmpe ' $(TOP_CHECKERS) /dev/null)
 TOP_FULL_TB_SRC := $(filter-out %/lkb_fault_inject.sv,$(TOP_TB_SRC))
 
-$(TOP_PE_LIB): $(BUILD)/top-full/files.f $(TOP_RTL_DEPS)
+$(TOP_PE_LIB): $(TOP_RTL_DEPS)
 	@mkdir -p $(@D)
 	$(VERILATOR) --cc --build --no-timing --assert -Wno-fatal --x-assign unique --x-initial unique $(VL_JOBS) \
 	  -CFLAGS -O2 $(TOP_DEFS_full) -I$(RTL_DIR) --top-module lkb_mmpe --lib-create lkb_mmpe --prefix Vlkb_mmpe_lib \
-	  -f $< $(TOP_CHECKERS) --Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+	  $(call TOP_FILES,full) $(TOP_CHECKERS) --Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
-$(BUILD)/top-full/top.f: $(BUILD)/top-full/files.f
-	grep -v '/lkb_mmpe\.v$$' $< > $@
-
-$(BUILD)/top-full/Vlkb_tb_top: $(BUILD)/top-full/top.f $(TOP_PE_LIB) $(TOP_TB_DEPS)
-	$(VERILATOR) $(TOP_VFLAGS) $(TOP_DEFS_full) -f $< $(TOP_PE_DIR)/lkb_mmpe.sv $(abspath $(TOP_PE_LIB)) \
-	  $(filter-out $(TOP_PE_CHECKERS),$(TOP_CHECKERS)) $(TOP_FULL_TB_SRC) --Mdir $(@D) -o Vlkb_tb_top \
-	  > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+$(BUILD)/top-full/Vlkb_tb_top: $(TOP_PE_LIB) $(TOP_TB_DEPS)
+	$(VERILATOR) $(TOP_VFLAGS) $(TOP_DEFS_full) $(filter-out %/lkb_mmpe.v,$(call TOP_FILES,full)) \
+	  $(TOP_PE_DIR)/lkb_mmpe.sv $(abspath $(TOP_PE_LIB)) $(filter-out $(TOP_PE_CHECKERS),$(TOP_CHECKERS)) \
+	  $(TOP_FULL_TB_SRC) --Mdir $(@D) -o Vlkb_tb_top > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
 # Known issues, listed in doc/verification.rst. A run of a test in
 # TOP_KNOWN_TARGET_MISS whose only failures are missed cycle targets, or any

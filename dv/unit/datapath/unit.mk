@@ -43,9 +43,10 @@ DP_DEFINES_full :=
 
 # The testbench reaches inside the PEs, so the full build keeps a flat copy of
 # the PE for each of the 32 instances and cannot use the PE library of the
-# top-level model. Its C++ is compiled at -O1, which takes about two thirds of
-# the compile time of Verilator's -Os.
-DP_CFLAGS_full := -CFLAGS -O1
+# top-level model. It is the longest build in CI, so it compiles on JOBS cores
+# of its own rather than from make's job slots, and at -O1, which takes about
+# two thirds of the compile time of Verilator's -Os.
+DP_CFLAGS_full := -CFLAGS -O1 --build-jobs $(JOBS)
 
 .PRECIOUS: $(DP_BUILD)/%/tb
 $(DP_BUILD)/%/tb: $(DP_DEPS)
