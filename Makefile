@@ -11,7 +11,8 @@ export TMPDIR ?= /tmp
 
 # Under make -j, Verilator's C++ build takes its jobs from make's own job
 # slots, so that parallel builds share the cores instead of each starting JOBS
-# compilers. Run alone, a build uses JOBS cores.
+# compilers, and only the verilation itself runs on JOBS threads. Run alone, a
+# build uses JOBS cores throughout.
 VL_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),--verilate-jobs $(JOBS),-j $(JOBS))
 
 # Verilator's C++ goes through ccache where it is installed. A mutant run
