@@ -9,11 +9,27 @@ JOBS ?= $(shell nproc)
 
 export TMPDIR ?= /tmp
 
+# Under make -j, Verilator's C++ build takes its jobs from make's own job
+# slots, so that parallel builds share the cores instead of each starting JOBS
+# compilers, and only the verilation itself runs on JOBS threads. Run alone, a
+# build uses JOBS cores throughout.
+VL_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),--verilate-jobs $(JOBS),-j $(JOBS))
+
+# Verilator's C++ goes through ccache where it is installed. A mutant run
+# rebuilds its unit's testbench with one line changed, so nearly every object
+# comes from the cache. The cache lives in the build folder and starts empty.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 RTL_DIR := rtl
 BUILDS := full reduced formal
 
 UNIT_TESTS :=
 TOP_TESTS :=
+CI_FIRST :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
@@ -47,10 +63,8 @@ elab-%:
 clean:
 	rm -rf $(BUILD)
 
-# What CI runs
+# What CI runs. The four targets run side by side under make -j, and the two
+# full-size models come first because they are the longest builds.
 .PHONY: ci
-ci:
-	$(MAKE) lint
-	$(MAKE) elab
-	$(MAKE) test
-	$(MAKE) mutants
+ci: $(CI_FIRST) test mutants lint elab
+	@echo "ci: lint, elab, test and mutants passed"
