@@ -40,10 +40,19 @@ test-top-perf: $(addprefix top-run-perf-,$(TOP_PERF_TESTS))
 # File lists with their paths under RTL_DIR, so that a mutant run builds its own copy
 TOP_FILES = $(patsubst rtl/%,$(RTL_DIR)/%,$(shell grep -v '^//' $(RTL_DIR)/lkb_$(1).f))
 
-$(BUILD)/top-reduced/Vlkb_tb_top: $(TOP_TB_DEPS)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VFLAGS) $(TOP_DEFS_reduced) $(call TOP_FILES,reduced) $(TOP_CHECKERS) $(TOP_TB_SRC) \
-	  --Mdir $(@D) -o Vlkb_tb_top > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+# Flat models with the fault injector: $(1) model folder, $(2) file list
+define top_flat_model
+$$(BUILD)/top-$(1)/Vlkb_tb_top: $$(TOP_TB_DEPS)
+	@mkdir -p $$(@D)
+	$$(VERILATOR) $$(TOP_VFLAGS) $$(TOP_DEFS_$(2)) $$(call TOP_FILES,$(2)) $$(TOP_CHECKERS) $$(TOP_TB_SRC) \
+	  --Mdir $$(@D) -o Vlkb_tb_top > $$(@D)/build.log 2>&1 || (tail -n 40 $$(@D)/build.log; exit 1)
+endef
+
+$(eval $(call top_flat_model,reduced,reduced))
+
+# The long runs retire a PE by a permanent fault before they measure, so they
+# need the fault injector and a flat full-size model of their own
+$(eval $(call top_flat_model,perf,full))
 
 # The full-size model verilates the PE once, as a library behind a generated
 # wrapper, because a flat build emits a copy of the PE for each of the 32
@@ -120,5 +129,5 @@ top-run-reduced-%: $(BUILD)/top-reduced/Vlkb_tb_top
 top-run-full-%: $(BUILD)/top-full/Vlkb_tb_top
 	$(call top_run,full,$*,test-top,$(TOP_WATCHDOG_full),)
 
-top-run-perf-%: $(BUILD)/top-full/Vlkb_tb_top
-	$(call top_run,full,$*,test-top-perf,$(TOP_WATCHDOG_perf),+LONG)
+top-run-perf-%: $(BUILD)/top-perf/Vlkb_tb_top
+	$(call top_run,perf,$*,test-top-perf,$(TOP_WATCHDOG_perf),+LONG)
