@@ -363,6 +363,89 @@ word-0 products in its product register at the end of x_k + 1. Output word 1
 leaves at the end of x_k + 2, so PE k+1 resolves q_(k+1) at x_k + 2 and PE k+2
 resolves q_(k+2) at exactly x_k + 4. The start spacing is two cycles.
 
+Inside a PE
+~~~~~~~~~~~
+
+``lkb_mmpe`` holds the three stages and their registers. Its control,
+checks and redundant copies sit in modules of their own:
+
+=====================  ==========================================================
+Module                 Contents
+=====================  ==========================================================
+``lkb_mmpe_ctl``       Pass counters and every flag that steers the datapath,
+                       decoded from the next state and registered
+``lkb_mmpe_ctl_dup``   Complemented copy of the pass counters, compared every cycle
+``lkb_mmpe_res``       Per-pass residue checks of normal and fix passes
+``lkb_mmqadd``         Second quotient adder, built as a complemented subtraction
+``lkb_mmcsa``          Carry-save tree with a parity check on every layer
+``lkb_mmpe_csa_chk``   Sum, majority and equivalence-tester parities of one tree
+=====================  ==========================================================
+
+Synthesis can prove a duplicate equal to the logic it checks and fold the
+compare away, so ``lkb_mmqadd``, ``lkb_mmpe_ctl_dup`` and ``lkb_mmpe_csa_chk``
+must stay separate hierarchies in the netlist.
+
+Each 3:2 layer of a tree is checked on its own. The parity of the layer's
+three inputs must equal the parity of its sum outputs, and the parities of
+the sum, the majority and the equivalence tester ((x | y | z) & ~(x & y & z),
+which equals sum XOR majority bit by bit) must add up to zero. Layer 0 takes
+its input parities from the operands (a partial-product row has the parity of
+its select bit times the operand parity), and every later layer takes them
+from the checker of the layer before. No parity is carried through the whole
+tree, so the deepest check is only a few gates longer than the tree itself. The datapath never sees a
+compare against ``words``. For example, ``link_use`` for cycle j+1 is formed
+in cycle j from the next value of the word counter.
+
+The PE reports on its own outputs, each registered and each quiet while the
+PE is retired:
+
+============  ===============================================================
+Output        Raised when
+============  ===============================================================
+``err_csa``   A layer of the product, accumulate or high tree fails its
+              predicted parity. The flags of the three trees are registered
+              before they are combined, so the alarm comes one cycle later
+              than the other register checks, with the word of the cycle in
+              which the tree worked.
+``err_reg``   A pipeline, link, operand, delay-line or result register fails
+              its parity
+``err_qadd``  The two quotient adders disagree
+``err_pass``  A normal pass or a fix pass fails its residue check
+``err_ctl``   A pass emits the wrong word count, a pass starts without the
+              first link word, or the counter copy disagrees
+``err_fix``   A fix-bus word fails its parity at the PE's fix input register
+============  ===============================================================
+
+The fix pass is checked with
+
+.. code-block:: text
+
+    |T'| = |T_m| + |q_f|·|N|        (mod 2^16-1)
+
+which holds because T_m + q_f·N is exactly T'·2^64. |T_m| is summed from the
+link words as they arrive, |N| from the fix-bus words, and |q_f| from the two
+multiplier registers once they hold q_f. The residues are kept in carry-save
+form (the carry out of bit 15 goes to bit 0), and the check adds the
+complement of the expected value and tests the pair for zero, so no 16-bit
+adder is in the path. The last word of T' is still in the link register when
+the check is made, one cycle after the last accumulate cycle, so
+``err_pass`` of a fix pass is asserted in the cycle of the array's last
+result word and the array needs no extra cycle.
+
+A bad fix-bus word is never the PE's fault. The product stage uses the bus
+word in the cycle it arrives, and ``fix_prev_reg`` holds the same word one
+cycle later, which is when the registered tree flags of that cycle are
+looked at. When ``err_fix`` fires, the PE drops ``err_csa``, ``err_reg`` and
+the fix-pass ``err_pass`` for the rest of the pass, because a bad N word
+makes all of them fire too. The array reports ``err_fix`` as FIXBUS with no
+PE named, so a stuck bus bit ends in an abort and never in a retirement.
+
+The counter copy counts down in complemented form from its own start and
+stop conditions. It compares the run flags every cycle and the counter values
+while a pass runs. An idle counter is reloaded by the next start, so a flip in
+it does no harm, and an alarm for it would repeat on every operation until
+this PE happened to start that kind of pass again.
+
 Schedule
 ~~~~~~~~
 
@@ -439,19 +522,21 @@ the other chain. The second operation is accepted at once and waits in its
 schedule until the ring can take it.
 
 A pass holds its PE from its start for W + 3 cycles (the words, then the
-per-pass residue check), and a fix pass for W + 8 cycles (its own residue
-check included). Both operations start
-at slot 0 with the same slot offsets, so if the first starts a pass at cycle t
-on slot k that holds the PE for o cycles, the second must start its round 0 at
-slot 0 no earlier than t + o − 2k. Its later rounds come later still, so round
+per-pass residue check), and a fix pass for W + 8 cycles (its own residue check
+included). Both operations start at slot 0 with the same slot offsets, so if
+the first starts a pass at cycle t on slot k that holds the PE for o cycles,
+the second must start its round 0 at slot 0 no earlier than t + o − 2k. Its later rounds come later still, so round
 0 is the only one to check. The schedule of the first operation keeps the
 number of cycles until the latest of these bounds (``free_in_reg``).
 
 The streams must not meet either. The second operation goes only when the
 first has placed every pass and issues its last read in that cycle, and its own
-first B and Ñ reads come at least two cycles later. The two operations never
-read in the same cycle, so they never compete for a port or a bank, and their
-quotient and result streams never interleave.
+first B and Ñ reads come at least two cycles later. All reads of the second
+operation therefore come after those of the first, so the two never compete
+for a port or a bank, and their quotient streams never interleave. An MM sends
+result words only in its fix pass, after the first operation's last result
+word. A product operation sends them from its third pass on, so it also waits
+for the other chain's last result word.
 
 The second operation goes when both hold and ``free_in_reg`` is at most 7.
 For s = 32 with every PE active, say the first operation starts round 0 at
@@ -462,7 +547,10 @@ of N for the fix bus are read from S + 70 to S + 100, so the second operation
 goes at S + 100 and starts round 0 at S + 107, which is the architecture's 107
 cycles. For s = 64 the fix pass starts on slot 3 at S + 140, slot 3 is free at
 S + 209 in slot-0 time, the last N row is read at S + 202 and the second
-operation starts at S + 209.
+operation starts at S + 209. The datapath test ``inflight``
+(``make test-datapath-full``) measures 232 and 436 cycles from the first issue
+to the second operation's end, which is 107 and 209 cycles more than one
+multiplication alone.
 
 Checks of the array
 ~~~~~~~~~~~~~~~~~~~
@@ -511,10 +599,13 @@ Flush
 
 ``dp_flush`` is one signal for every datapath unit and drops both operations,
 because lkb_fadd and lkb_resid hold state of both chains and one flush keeps
-their recovery simple. lkb_fmgr then retries both. The retry of a pair costs
-about one pair time (the flush, then both operations from the start), which is
-more than the specification's one multiplication plus 100 cycles per retry when
-both chains are in flight.
+their recovery simple. lkb_fmgr then retries both. The datapath is idle five
+cycles after the flush, and the retry of a pair then costs one pair time: 232
+cycles for s = 32 and 436 for s = 64 (``make test-datapath-full``). The
+specification allows one multiplication plus 100 cycles per retry, 226 and 328
+cycles, so a retry with both chains in flight goes over that limit, by about 10
+cycles at s = 32 and 110 at s = 64. A retry with one operation in flight stays
+within it.
 
 Vector unit (lkb_fadd)
 ----------------------
