@@ -123,6 +123,20 @@ module lkb_dp_tb;
       .alarm       (arr_alarm)
   );
 
+  // Residue of every engine write as the memory stores it, one cycle after the request
+  wire                        vec_branch;
+  wire [      `LKB_RES_W-1:0] vec_high;
+  reg                         mem_wr_valid;
+  reg                         mem_wr_chain;
+  reg  [    2*`LKB_RES_W-1:0] mem_wr_res;
+
+  always @(posedge clk) begin
+    mem_wr_valid <= rst_n && wr_req;
+    mem_wr_chain <= wr_side[`LKB_SIDE_CHAIN];
+    mem_wr_res[`LKB_RES_W-1:0] <= wr_side[0] ? 16'(wr_data[31:0] % 32'd65535) : 16'd0;
+    mem_wr_res[2*`LKB_RES_W-1:`LKB_RES_W] <= wr_side[1] ? 16'(wr_data[63:32] % 32'd65535) : 16'd0;
+  end
+
   lkb_fadd u_fadd (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -152,6 +166,8 @@ module lkb_dp_tb;
       .flag_lt    (flag_lt),
       .flag_eq    (flag_eq),
       .flag_neg   (flag_neg),
+      .vec_branch (vec_branch),
+      .vec_high   (vec_high),
       .alarm_valid(fadd_alarm_valid),
       .alarm      (fadd_alarm)
   );
@@ -179,6 +195,11 @@ module lkb_dp_tb;
       .qf_chain    (qf_chain),
       .ctx_res_b   (ctx_res_b),
       .ctx_res_nt  (ctx_res_nt),
+      .vec_branch  (vec_branch),
+      .vec_high    (vec_high),
+      .mem_wr_valid(mem_wr_valid),
+      .mem_wr_chain(mem_wr_chain),
+      .mem_wr_res  (mem_wr_res),
       .fadd_done   (fadd_done),
       .fadd_chain  (fadd_done_chain),
       .op_end      (op_end),
