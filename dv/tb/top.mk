@@ -45,8 +45,8 @@ $(BUILD)/top-%/Vlkb_tb_top: $(TOP_TB_DEPS)
 # TOP_KNOWN_TARGET_MISS whose only failures are missed cycle targets, or any
 # failing run of a test in TOP_KNOWN_FAIL, is reported and does not fail the
 # target. Every other failure does.
-TOP_KNOWN_TARGET_MISS := rsa2048 rsa4096
-TOP_KNOWN_FAIL := r2_length fixpass_pe len_flip tagvalid_flip wrpath_flip vec_faults fadd_ctl mm_lenb
+TOP_KNOWN_TARGET_MISS :=
+TOP_KNOWN_FAIL :=
 
 # $(1) build, $(2) test, $(3) make target, $(4) watchdog, $(5) extra plusargs
 define top_run
