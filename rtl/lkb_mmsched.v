@@ -192,11 +192,34 @@ module lkb_mmsched #(
   reg [LW-1:0] iter_inv_reg;
   reg round0_reg;
 
-  wire slot_event = run && (cyc_reg == next_start_reg) && (iter_reg < passes_reg);
-  wire slot_active = |(active & ({{(NUM_PE - 1) {1'b0}}, 1'b1} << slot_reg));
+  // Slot events are decoded a cycle ahead into registers, so a PE takes its pass start straight
+  // from a flop. Two events are at least two cycles apart and the slot, iteration and mask hold
+  // in between, so the registered decode sees the same state the event itself will see.
+  wire done;
+  wire event_ahead = run && !flush && !done && (cyc_reg + 16'd1 == next_start_reg) &&
+      (iter_reg < passes_reg);
+  wire [NUM_PE-1:0] slot_bit = {{(NUM_PE - 1) {1'b0}}, 1'b1} << slot_reg;
+  wire slot_active = |(active & slot_bit);
+  wire fire_ahead = event_ahead && slot_active;
+  wire fire_fix_ahead = fire_ahead && !prod_reg && (iter_reg == iters_reg);
+  wire a_use_ahead = fire_ahead && (iter_reg < len_a_reg);
+
+  reg slot_event_reg;
+  reg fire_reg;
+  reg fire_fix_reg;
+  reg [NUM_PE-1:0] fire_slot_reg;
+  reg [1:0] start_mode_reg;
+  reg emit_drop_reg;
+  reg [LW-1:0] emit_words_reg;
+  reg a_use_reg;
+  reg a_empty_reg;
+  reg [WW-1:0] start_a_reg;
+  reg start_a_par_reg;
+
+  wire slot_event = slot_event_reg;
   wire round_event = slot_event && (slot_reg == {SLOT_W{1'b0}});
-  wire fire_now = slot_event && slot_active;
-  wire fire_fix = fire_now && !prod_reg && (iter_reg == iters_reg);
+  wire fire_now = fire_reg;
+  wire fire_fix = fire_fix_reg;
   wire round_feed = round_event && (iter_reg < iters_reg);
   wire round_more = round_event && ({1'b0, iter_reg} + {3'd0, active_count} < {1'b0, passes_reg});
 
@@ -221,10 +244,12 @@ module lkb_mmsched #(
   wire [ROWQ_W-1:0] a_head = a_q_reg[a_rd_reg];
   wire [WW-1:0] a_head_word = a_half_reg ? a_head[DW-1:WW] : a_head[WW-1:0];
   wire a_head_par = a_half_reg ? a_head[DW+1] : a_head[DW];
-  wire a_use = fire_now && (iter_reg < len_a_reg);
+  wire a_use = a_use_reg;
   wire a_pop = a_use && (a_half_reg || (iter_reg == len_a_reg - 8'd1));
-  wire a_empty_err = a_use && (a_count_reg == 3'd0);
-  wire a_par_err = a_use && ((^a_head_word) ^ a_head_par);
+
+  // The A word is taken from the queue head in the cycle before the pass starts
+  wire a_empty_err = a_empty_reg;
+  wire a_par_err = a_use && ((^start_a_reg) ^ start_a_par_reg);
 
   always @(posedge clk) begin
     if (!rst_n || halt) begin
@@ -492,6 +517,35 @@ module lkb_mmsched #(
     else free_in_reg <= fire_later ? fire_free[8:0] : free_count;
   end
 
+  // Pass start bundle, registered a cycle ahead
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_event_reg  <= 1'b0;
+      fire_reg        <= 1'b0;
+      fire_fix_reg    <= 1'b0;
+      fire_slot_reg   <= {NUM_PE{1'b0}};
+      start_mode_reg  <= MODE_MM;
+      emit_drop_reg   <= 1'b0;
+      emit_words_reg  <= 8'd0;
+      a_use_reg       <= 1'b0;
+      a_empty_reg     <= 1'b0;
+      start_a_reg     <= {WW{1'b0}};
+      start_a_par_reg <= 1'b0;
+    end else begin
+      slot_event_reg  <= event_ahead;
+      fire_reg        <= fire_ahead;
+      fire_fix_reg    <= fire_fix_ahead;
+      fire_slot_reg   <= fire_ahead ? slot_bit : {NUM_PE{1'b0}};
+      start_mode_reg  <= fire_fix_ahead ? MODE_FIX : (prod_reg ? MODE_PROD : MODE_MM);
+      emit_drop_reg   <= prod_reg && (iter_reg >= 8'd2);
+      emit_words_reg  <= (prod_reg && (iter_reg == iters_reg - 8'd1)) ? len_b_reg : 8'd0;
+      a_use_reg       <= a_use_ahead;
+      a_empty_reg     <= a_use_ahead && (a_count_reg == 3'd0);
+      start_a_reg     <= a_use_ahead ? a_head_word : {WW{1'b0}};
+      start_a_par_reg <= a_use_ahead && a_head_par;
+    end
+  end
+
   // Schedule state; the iteration count is kept a second time in complement
   always @(posedge clk) begin
     if (!rst_n || halt) begin
@@ -548,7 +602,7 @@ module lkb_mmsched #(
   assign feed_err = a_par_err;
 
   // Operation state
-  wire done = run && res_done_reg && quiet && !fix_on_reg;
+  assign done = run && res_done_reg && quiet && !fix_on_reg;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -676,14 +730,14 @@ module lkb_mmsched #(
 
   // Pass start bundle
   assign fire = fire_now;
-  assign fire_slot = fire_now ? ({{(NUM_PE - 1) {1'b0}}, 1'b1} << slot_reg) : {NUM_PE{1'b0}};
-  assign start_mode = fire_fix ? MODE_FIX : (prod_reg ? MODE_PROD : MODE_MM);
+  assign fire_slot = fire_slot_reg;
+  assign start_mode = start_mode_reg;
   assign start_iter = iter_reg;
-  assign start_a = a_use ? a_head_word : {WW{1'b0}};
-  assign start_a_par = a_use && a_head_par;
+  assign start_a = start_a_reg;
+  assign start_a_par = start_a_par_reg;
   assign pass_words = words_reg;
-  assign emit_words = (prod_reg && (iter_reg == iters_reg - 8'd1)) ? len_b_reg : 8'd0;
-  assign emit_drop = prod_reg && (iter_reg >= 8'd2);
+  assign emit_words = emit_words_reg;
+  assign emit_drop = emit_drop_reg;
   assign res_b = res_b_reg;
   assign res_nt = res_nt_reg;
 
