@@ -3,24 +3,34 @@
 `include "lkb_defs.vh"
 
 module lkb_mmsched_chk (
-    input wire       clk,
-    input wire       rst_n,
-    input wire       run,
-    input wire       fire,
-    input wire       slot_active,
-    input wire       head_act,
-    input wire       feed_load,
-    input wire [2:0] a_count,
-    input wire [2:0] b_count,
-    input wire [2:0] nt_count,
-    input wire [2:0] n_count,
-    input wire [8:0] free_in
+    input wire        clk,
+    input wire        rst_n,
+    input wire        run,
+    input wire        fire,
+    input wire        slot_active,
+    input wire        slot_event,
+    input wire [15:0] cyc,
+    input wire [15:0] next_start,
+    input wire [ 7:0] iter,
+    input wire [ 7:0] passes,
+    input wire        head_act,
+    input wire        feed_load,
+    input wire [ 2:0] a_count,
+    input wire [ 2:0] b_count,
+    input wire [ 2:0] nt_count,
+    input wire [ 2:0] n_count,
+    input wire [ 8:0] free_in
 );
 
   // Operand queues stay within their four rows
   a_fifo_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
       a_count <= 3'd4 && b_count <= 3'd4 && nt_count <= 3'd4 && n_count <= 3'd4);
+
+  // The slot event decoded a cycle ahead comes exactly when the cycle count reaches the next start
+  a_event_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_event == (run && cyc == next_start && iter < passes));
 
   // Passes, the head and the feed belong to a running operation, and passes go to active slots
   a_fire_run :
@@ -48,6 +58,11 @@ bind lkb_mmsched lkb_mmsched_chk u_mmsched_chk (
     .run        (run),
     .fire       (fire_now),
     .slot_active(slot_active),
+    .slot_event (slot_event),
+    .cyc        (cyc_reg),
+    .next_start (next_start_reg),
+    .iter       (iter_reg),
+    .passes     (passes_reg),
     .head_act   (head_go),
     .feed_load  (feed_go),
     .a_count    (a_count_reg),
