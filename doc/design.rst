@@ -472,14 +472,13 @@ with the next start, and the whole start bundle is registered in the schedule:
 the slot's start bit, the mode, the A word with its parity and the emit counts.
 The compare and the A queue read are therefore out of the resolve cycle, and
 only the two-way chain select in the array sits between these flops and the
-PEs. The decode sees the
-same state as the event itself, because two events are at least two cycles
-apart and the mask changes only while both schedules are idle. The price is
-that the A word must be in its queue one cycle before its pass starts. With
-the three-cycle read latency the first A row is in the queue by the cycle in
-which the first start is decoded, with no cycle to spare, so a longer read
-latency needs a later round 0. A start decoded with an empty A queue raises
-``ARR_CTL``.
+PEs. The decode sees the same state as the event itself, because two events are
+at least two cycles apart and the mask changes only while both schedules are
+idle. The price is that the A word must be in its queue one cycle before its
+pass starts. With the three-cycle read latency the first A row is in the queue
+by the cycle in which the first start is decoded, with no cycle to spare, so a
+longer read latency needs a later round 0. A start decoded with an empty A
+queue raises ``ARR_CTL``.
 
 Round r reads B and Ñ again and feeds them into slot 0 from the round start
 plus one. Its T words enter slot 0 from the ring head at the round start: zeros
