@@ -308,6 +308,101 @@ task automatic fault_tag();
   if (committed) check_mm(op, a, b, r);
 endtask
 
+// Stored code of a slot tag
+function automatic bit [21:0] tag_code(int slot);
+  return u_resid.u_tags.code_reg[slot*22+:22];
+endfunction
+
+// Flip bits of a stored slot tag by deposit, as a laser hit on the tag store would
+task automatic tag_flip(int slot, bit [21:0] bits);
+  logic [`LKB_NUM_SLOTS*22-1:0] mask = '0;
+  mask[slot*22+:22] = bits;
+  u_resid.u_tags.code_reg <= u_resid.u_tags.code_reg ^ mask;
+  tick();
+endtask
+
+// A single-bit error in a stored tag is corrected on read and written back, so
+// the operation commits with no alarm. A double error must raise RES_TAG.
+task automatic fault_tagfix();
+  int s = MAX_WORDS >= 16 ? 16 : MAX_WORDS;
+  int positions[] = '{3, 0, 1, 5, 2, 10, 4, 21, 8, 17, 16, 12};
+  int slots[3];
+  bit [21:0] stored[3];
+  bit [21:0] seen;
+  lkb_dp_op op;
+  big_t a, b, n;
+  lkb_mm_result r;
+  bit committed;
+  bit tag_seen;
+  bit [`LKB_ALARM_W-1:0] alarm;
+  n = rng.modulus(s);
+  load_ctx(`LKB_CTX_N, n, s);
+  op = mm_op(0, `LKB_CTX_N, s + 1);
+  a  = rng.big(s + 1);
+  b  = rng.big_below(n << 1, s + 1);
+  r  = lkb_dp_ref::mm(a, s + 1, b, n);
+  load_operands(op, a, b);
+  slots = '{op.src_a.slot, op.src_b.slot, `LKB_SLOT_MOD};
+  foreach (slots[i]) stored[i] = tag_code(slots[i]);
+
+  // Single errors in data, check and overall parity bits of A, B and N
+  foreach (positions[i]) begin
+    int k = i % 3;
+    tag_flip(slots[k], 22'(1) << positions[i]);
+    run_op(op, committed);
+    score.check(committed, $sformatf(
+                "fault_tagfix: MM after a flip of bit %0d of the tag of slot %0d did not commit",
+                positions[i],
+                slots[k]
+                ));
+    if (committed) check_mm(op, a, b, r);
+    wait_cycles(4);
+    seen = tag_code(slots[k]);
+    score.check(seen == stored[k], $sformatf(
+                "fault_tagfix: tag of slot %0d reads %06h after the flip of bit %0d, expected %06h",
+                slots[k],
+                seen,
+                positions[i],
+                stored[k]
+                ));
+  end
+
+  // A later read of the written-back tags
+  run_op(op, committed);
+  score.check(committed, "fault_tagfix: MM after the write-backs did not commit");
+  if (committed) check_mm(op, a, b, r);
+  foreach (slots[i])
+    score.check(tag_code(slots[i]) == stored[i], $sformatf(
+                "fault_tagfix: tag of slot %0d changed on a later read", slots[i]));
+
+  // Double error in the tag of B
+  tag_flip(op.src_b.slot, 22'h000024);
+  alarm_mark    = alarms.size();
+  expect_alarms = 1'b1;
+  run_op(op, committed);
+  score.check(!committed, "fault_tagfix: MM with a double error in the tag of B committed");
+  score.check(alarms.size() > alarm_mark, "fault_tagfix: no alarm on a double error");
+  tag_seen = 0;
+  for (int i = alarm_mark; i < alarms.size(); i++) begin
+    alarm = alarms[i].alarm;
+    $display("fault_tagfix: alarm from %s at cycle %0d, %s", alarms[i].unit, alarms[i].cycle,
+             alarm_text(alarm));
+    if (alarm[`LKB_AL_SRC] == `LKB_ASRC_RES_TAG && alarm[`LKB_AL_DETAIL] == 16'(op.src_b.slot))
+      tag_seen = 1;
+  end
+  score.check(tag_seen, $sformatf(
+              "fault_tagfix: no RES_TAG alarm naming slot %0d on a double error", op.src_b.slot));
+  while (!(arr_idle && fadd_idle && resid_idle)) tick();
+  expect_alarms = 1'b0;
+  wait_cycles(4);
+
+  // Writing B again gives it a good tag
+  load_slot(op.src_b.bank, op.src_b.addr, op.src_b.slot, b, op.len_b, op.len_n, op.chain, op.ctx);
+  run_op(op, committed);
+  score.check(committed, "fault_tagfix: MM after B was written again did not commit");
+  if (committed) check_mm(op, a, b, r);
+endtask
+
 // Lengths outside the contract, and a ring with no active PE, must raise ARR_CTL and run nothing.
 // No result word reaches lkb_fadd, so the test flushes after the alarm, as lkb_fmgr would.
 task automatic bad_array_op(lkb_dp_op op, string name);
@@ -374,6 +469,7 @@ task automatic run_fault_test(input string name, output bit known);
     "fault_ring": fault_ring();
     "fault_prodnt": fault_prodnt();
     "fault_tag": fault_tag();
+    "fault_tagfix": fault_tagfix();
     "fault_len": fault_len();
     default: known = 0;
   endcase

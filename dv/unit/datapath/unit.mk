@@ -30,7 +30,7 @@ DP_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 DP_TESTS := model mm mmlong mmfew prod inflight vec cycles qloop flush \
 	fault_csa fault_pp fault_qadd fault_link fault_fadd fault_ring \
-	fault_prodnt fault_tag fault_len
+	fault_prodnt fault_tag fault_tagfix fault_len
 
 # Known failures, listed in doc/verification.rst: they run and are reported, and
 # do not fail the target. Any other failure does.
