@@ -1,6 +1,6 @@
 # Mutant runs: each unit's share of dv/mutants/mutants.tsv against its own test
 
-MUTANT_UNITS ?= opmem regs fmgr seq mmarray
+MUTANT_UNITS ?= opmem regs fmgr seq mmarray fadd resid
 MUTANT_ROWS := $(shell python3 scripts/mutants.py ids --units "$(MUTANT_UNITS)")
 MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 
