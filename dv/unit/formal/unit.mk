@@ -1,0 +1,51 @@
+# SymbiYosys proofs of lkb_regs and lkb_seq, and their properties as SVA in Verilator
+
+FORMAL_DIR := dv/formal
+FORMAL_BUILD := $(abspath $(BUILD))/formal
+FORMAL_JOBS ?= 4
+SBY ?= sby
+
+.PHONY: formal formal-regs formal-seq formal-sva
+
+# sby exits non-zero on any failed task, so the summary gives the verdict
+formal: formal-regs formal-seq formal-sva
+	python3 $(FORMAL_DIR)/summary.py $(FORMAL_BUILD) $(FORMAL_DIR)/regs.sby $(FORMAL_DIR)/seq.sby
+
+formal-regs:
+	@mkdir -p $(FORMAL_BUILD)
+	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/regs regs.sby \
+		> $(FORMAL_BUILD)/regs.log 2>&1
+
+formal-seq:
+	@mkdir -p $(FORMAL_BUILD)
+	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/seq seq.sby \
+		> $(FORMAL_BUILD)/seq.log 2>&1
+
+# The unit testbenches with the property modules bound in
+FORMAL_REGS_SRC := $(RTL_DIR)/lkb_regs.v $(RTL_DIR)/lkb_axil_slave.v $(RTL_DIR)/lkb_axi_window.v \
+	$(RTL_DIR)/lkb_fifo.v dv/unit/regs/regs_if.sv dv/unit/regs/regs_tb_pkg.sv dv/unit/regs/tb_regs.sv \
+	$(FORMAL_DIR)/lkb_regs_props.sv
+FORMAL_SEQ_SRC := $(RTL_DIR)/lkb_seq.v $(RTL_DIR)/lkb_seq_ucode.v $(RTL_DIR)/lkb_seq_desc.v \
+	$(RTL_DIR)/lkb_seq_len.v $(RTL_DIR)/lkb_seq_hold.v $(RTL_DIR)/lkb_seq_exp.v \
+	$(RTL_DIR)/lkb_seq_win.v $(RTL_DIR)/lkb_seq_twin.v $(RTL_DIR)/lkb_seq_step.v \
+	$(RTL_DIR)/lkb_secded_enc.v $(RTL_DIR)/lkb_secded_dec.v dv/unit/seq/tb_seq.sv \
+	$(FORMAL_DIR)/lkb_seq_props.sv
+
+formal-sva:
+	@mkdir -p $(FORMAL_BUILD)/sva_regs $(FORMAL_BUILD)/sva_seq
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O2 \
+		--x-assign unique --x-initial unique -I$(RTL_DIR) -Idv/unit/regs --top-module tb_regs \
+		--Mdir $(FORMAL_BUILD)/sva_regs/obj -o ../tb_regs $(FORMAL_REGS_SRC) \
+		> $(FORMAL_BUILD)/sva_regs/build.log 2>&1 || (tail -40 $(FORMAL_BUILD)/sva_regs/build.log; exit 1)
+	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 2 \
+		--x-assign unique --x-initial unique -I$(RTL_DIR) -Idv/unit/seq -DLKB_MAX_WORDS=32 \
+		--top-module tb_seq --Mdir $(FORMAL_BUILD)/sva_seq/obj -o ../tb_seq $(FORMAL_SEQ_SRC) \
+		> $(FORMAL_BUILD)/sva_seq/build.log 2>&1 || (tail -40 $(FORMAL_BUILD)/sva_seq/build.log; exit 1)
+	@for unit in regs seq; do \
+		log=$(FORMAL_BUILD)/sva_$$unit/run.log; \
+		$(FORMAL_BUILD)/sva_$$unit/tb_$$unit +verilator+rand+reset+2 +verilator+seed+1 +seed=1 > $$log 2>&1; rc=$$?; \
+		last=$$(grep -E "^[0-9]+ passed, [0-9]+ failed$$" $$log | tail -1); \
+		echo "formal-sva $$unit: $$last"; \
+		if [ $$rc -ne 0 ] || ! echo "$$last" | grep -Eq '^[0-9]+ passed, 0 failed$$'; then \
+			echo "formal-sva: $$unit failed, see $$log"; exit 1; fi; \
+	done
