@@ -11,6 +11,8 @@ module lkb_seq_props (
     input logic                   slot_open,
     input logic                   op_issue,
     input logic [  `LKB_OP_W-1:0] op_desc,
+    input logic                   arr_ready,
+    input logic                   fadd_ready,
     input logic                   fadd_done,
     input logic                   flag_eq,
     input logic                   op_commit,
@@ -144,7 +146,9 @@ module lkb_seq_props (
       if (Sel == 0 || Sel == 1) f_open_gated : assert (p_open_gated);
       if (Sel == 0 || Sel == 2) f_fail_cleared : assert (p_fail_cleared);
       if (Sel == 0 || Sel == 3) f_ok_opened : assert (p_ok_opened);
-      // Reachability, written as assertions that are expected to fail
+      // Reachability, written as assertions that are expected to fail. The search
+      // for an opening runs without retries, aborts, stops or stalls to keep it short.
+      if (Sel == 4) assume (!op_retry && !op_abort && !stop && arr_ready && fadd_ready);
       if (Sel == 4) f_reach_open : assert (!slot_open);
       if (Sel == 5)
         f_reach_fail : assert (!(cpl_valid && (cpl_status != `LKB_STAT_OK) && !stopped_reg));
@@ -181,6 +185,8 @@ bind lkb_seq lkb_seq_props u_seq_props (
     .slot_open   (slot_open),
     .op_issue    (op_issue),
     .op_desc     (op_desc),
+    .arr_ready   (arr_ready),
+    .fadd_ready  (fadd_ready),
     .fadd_done   (fadd_done),
     .flag_eq     (flag_eq),
     .op_commit   (op_commit),

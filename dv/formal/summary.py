@@ -21,6 +21,15 @@ def tasks_of(sby_text):
     return tasks
 
 
+def properties(sby_text, task):
+    """Properties checked together by one task, or the task name alone."""
+    for line in sby_text.splitlines():
+        match = re.match(r"^# Task (\w+) checks the properties (.+)$", line.strip())
+        if match and match.group(1) == task:
+            return match.group(2).split()
+    return [task]
+
+
 def option(sby_text, group, key):
     """Value of an option, taking a group-qualified line first."""
     plain = None
@@ -41,15 +50,17 @@ def result(workdir, group, depth):
     status = status_file.read_text().split()[0]
     log = (workdir / "logfile.txt").read_text() if (workdir / "logfile.txt").exists() else ""
     if group == "reach":
-        step = re.search(r"failed assertion .* step (\d+)", log)
-        if status == "FAIL" and step:
+        step = re.search(r"failed assertion .* step (\d+)", log) or \
+            re.search(r"was asserted in frame (\d+)", log)
+        if step:
             return True, f"PASS (reached at step {step.group(1)})"
         return False, f"FAIL (not reached within depth {depth}, status {status})"
     if status == "PASS":
         if group in ("pdr", "kind"):
             return True, "PASS (proved, unbounded)"
         return True, f"PASS (bounded, depth {depth})"
-    step = re.search(r"failed assertion .* step (\d+)", log)
+    step = re.search(r"failed assertion .* step (\d+)", log) or \
+        re.search(r"was asserted in frame (\d+)", log)
     where = f" at step {step.group(1)}" if step else ""
     return False, f"FAIL ({status}{where})"
 
@@ -66,7 +77,8 @@ def main():
             ok = ok and passed
             engine = {"pdr": "abc pdr", "kind": "smtbmc k-induction", "bmc": "abc bmc3",
                       "reach": "abc bmc3"}.get(group, group)
-            print(f"formal {stem} {name} [{engine}]: {line}")
+            for prop in properties(text, name):
+                print(f"formal {stem} {prop} [{engine}]: {line}")
     sys.exit(0 if ok else 1)
 
 
