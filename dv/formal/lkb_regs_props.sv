@@ -190,6 +190,9 @@ module lkb_regs_props (
   logic h_jq_slot;
   logic h_cq_slot;
   logic h_cq_stays;
+  logic h_jq_ptrs;
+  logic h_cq_ptrs;
+  logic h_state;
 
   assign h_jq_desc = (jq_push_data == desc_expected);
   assign h_jq_slot = !track_live_reg ||
@@ -197,14 +200,11 @@ module lkb_regs_props (
   assign h_cq_slot = !cpl_live_reg ||
       (u_cpl_queue.mem_reg[u_cpl_queue.rd_ptr_reg+cpl_ahead_reg[2:0]] == cpl_record_reg);
   assign h_cq_stays = !cpl_live_reg || (cpl_ahead_reg < cq_model_reg);
-  logic h_state;
+  assign h_jq_ptrs = (u_job_queue.wr_ptr_reg == u_job_queue.rd_ptr_reg + jq_level[2:0]);
+  assign h_cq_ptrs = (u_cpl_queue.wr_ptr_reg == u_cpl_queue.rd_ptr_reg + cq_level[2:0]);
   assign h_state = (jq_model_reg <= 4'd8) && (({1'b0, cq_model_reg} + {4'd0, run_reg}) <= 5'd8) &&
       (jq_level == jq_model_reg) && (cq_level == cq_model_reg) && (rtl_boot == boot_reg) &&
       (seq_busy == run_reg) && (!rtl_job_taken || run_reg);
-  logic h_jq_ptrs;
-  logic h_cq_ptrs;
-  assign h_jq_ptrs = (u_job_queue.wr_ptr_reg == u_job_queue.rd_ptr_reg + jq_level[2:0]);
-  assign h_cq_ptrs = (u_cpl_queue.wr_ptr_reg == u_cpl_queue.rd_ptr_reg + cq_level[2:0]);
 
   assign p_jq_level = (jq_level == jq_model_reg);
   assign p_jq_response = !submit_prev_reg ||
