@@ -21,15 +21,6 @@ def tasks_of(sby_text):
     return tasks
 
 
-def properties(sby_text, task):
-    """Properties checked together by one task, or the task name alone."""
-    for line in sby_text.splitlines():
-        match = re.match(r"^# Task (\w+) checks the properties (.+)$", line.strip())
-        if match and match.group(1) == task:
-            return match.group(2).split()
-    return [task]
-
-
 def option(sby_text, group, key):
     """Value of an option, taking a group-qualified line first."""
     plain = None
@@ -77,8 +68,7 @@ def main():
             ok = ok and passed
             engine = {"pdr": "abc pdr", "kind": "smtbmc k-induction", "bmc": "abc bmc3",
                       "reach": "abc bmc3"}.get(group, group)
-            for prop in properties(text, name):
-                print(f"formal {stem} {prop} [{engine}]: {line}")
+            print(f"formal {stem} {name} [{engine}]: {line}")
     sys.exit(0 if ok else 1)
 
 
