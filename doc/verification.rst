@@ -159,3 +159,110 @@ not built yet, or a weakness found by a probe or by reasoning.
 - CI takes about 15 minutes on eight cores against its ten-minute aim. Verilator emits a
   separate copy of the PE for each of the 32 instances, so the full-size
   models take several minutes to build.
+
+Formal
+------
+
+``make formal`` runs SymbiYosys on two harnesses under ``dv/formal/`` and
+prints one line per property with its result and its depth, or "unbounded"
+for a full proof. It fails when any property fails or is left undecided, and
+it is not part of CI yet. Each harness keeps its unit whole and drives every
+port from free inputs, constrained only by the handshake the neighbouring
+unit follows. The properties live in a module bound into the unit, with the
+history registers they need, so every property is one expression. With
+``FORMAL`` undefined the same module states them as concurrent SVA, and
+``make formal-sva`` binds it into the ``test-regs`` and ``test-seq``
+testbenches under Verilator, where both pass on seed 1 (30,142 checks and 70
+cases).
+
+lkb_regs is proved with the AXI4-Lite and AXI4 ports entirely free and an
+abstract sequencer in place of lkb_seq. The abstract sequencer takes a job
+only when idle, is busy from the next cycle until its completion, and pushes
+exactly one record per job at a time it chooses. Sweep, lock and cancel are
+free inputs. For ordering we use a tracked job: the harness picks one
+accepted submission at a free moment, remembers the descriptor the host
+wrote and the number of jobs ahead of it, and checks the descriptor when that
+count runs out. Because the pick is free, the proof covers every job, so each
+accepted job leaves exactly once, in order and unchanged. The completion
+queue is proved the same way with a tracked record read back at CQ_HEAD0 and
+CQ_HEAD1. The two tracked proofs go through by k-induction once the harness
+also asserts what the queues hold (the tracked slot, the pointers and the
+levels), and those helper assertions are proved in the same run.
+
+lkb_seq is checked in the formal build (``LKB_NUM_PE=2``,
+``LKB_MAX_WORDS=2``) with the datapath, lkb_fmgr and the slot clear replaced
+by free inputs. The harness only requires that a vector operation reports
+``fadd_done`` once before its commit, that no commit arrives with nothing in
+flight, after a retry, abort or stop, or between a sequencer alarm and its
+retry or abort, and that ``clr_busy`` rises in the cycle after ``clr_req``.
+The compare that gates release is the last operation committed before
+``slot_open``, and the harness counts commits on its own. An ending by
+``stop`` (zeroize or lock) is excluded from the clear property, because the
+sweep that follows clears every bank.
+
+=================  ===========  ============  =======  ==================================================
+Property           Engine       Depth         Result   Meaning
+=================  ===========  ============  =======  ==================================================
+``jq_level``       abc pdr      unbounded     proved   The job queue level follows accepted submissions,
+                                                       takes and cancels
+``jq_response``    abc pdr      unbounded     proved   A submission is answered OKAY exactly when the
+                                                       queue has room, no sweep runs, the engine is not
+                                                       locked and no cancel is present, and a refused one
+                                                       changes nothing
+``jq_order``       k-induction  unbounded     proved   The tracked job reaches lkb_seq at its turn with
+                                                       the descriptor the host wrote
+``jq_stays``       abc pdr      unbounded     proved   The tracked job stays queued until its turn or a
+                                                       cancel
+``jq_no_phantom``  abc pdr      unbounded     proved   No job is offered from an empty queue
+``cq_level``       abc pdr      unbounded     proved   The completion queue level follows completions and
+                                                       accepted CQ_POP writes
+``cq_start_room``  abc pdr      unbounded     proved   A job starts only with a free completion entry
+``cq_no_loss``     abc pdr      unbounded     proved   No completion meets a full queue
+``cq_order``       k-induction  unbounded     proved   The tracked record reads back at CQ_HEAD0 and
+                                                       CQ_HEAD1 at its turn, unchanged
+``open_gated``     abc bmc3     40 cycles     fails    ``slot_open`` only after a committed CMP that
+                                                       compared equal, with the count of commits equal to
+                                                       the expected count from lkb_seq_len
+``fail_cleared``   abc bmc3     40 cycles     fails    A completion other than OK follows a finished slot
+                                                       clear of this job and no opening
+``ok_opened``      abc bmc3     40 cycles     holds    A completion with OK follows an opening and no
+                                                       clear
+``reach_open``     abc bmc3     reachability  step 37  ``slot_open`` can be reached
+``reach_fail``     abc bmc3     reachability  step 10  A cleared ending can be reached
+=================  ===========  ============  =======  ==================================================
+
+All the lkb_regs properties are proved. The lkb_seq properties are checked
+for the first 40 cycles after reset and not beyond. The quickest release, a
+one-word MONTMUL with no retry or stall, opens its slot at step 37, so the
+bound covers that job and its ending but no MODEXP or RSA_CRT release, whose
+programs run well past it even in the formal build. The search for
+``reach_open`` runs without retries, aborts, stops and stalls to keep it
+short. Reachability is written as an assertion that is expected to fail,
+because this version of yosys-witness cannot turn abc's counterexample into a
+trace (``aigsmt none``), so a failing lkb_seq property has no trace file.
+
+``open_gated`` fails at step 38. The case: a one-word MONTMUL reaches its
+release compare, lkb_fadd reports ``flag_eq`` low, the CMP commits and
+lkb_seq raises VERIFY and halts. lkb_fmgr then answers with ``op_retry``
+instead of ``op_abort``. We expect the slot to stay closed. What we see is that
+the rollback returns to the last commit, which is the failed CMP itself,
+clears the verification failure, and the program finishes with the expected
+count, so ``slot_open`` rises without a successful compare. Two reruns of the
+same check to 39 cycles pin this down: with ``op_retry`` never asserted the
+property holds, and with ``op_retry`` barred only while the verification
+failure is held it holds too. lkb_fmgr aborts on VERIFY by its policy, so the
+release depends on lkb_fmgr, and on the alarm source that reaches it, being
+right.
+
+``fail_cleared`` fails at step 39, and we have no trace of it yet. By reading
+lkb_seq we suspect the case where ``op_retry`` and ``op_abort`` arrive in the
+same cycle in S_HALT. The abort sets the FAULT or VERIFY status, the rollback
+wins the next state, and the job then runs to its release, opens the slot and
+completes with the abort status. The harness allows both pulses together,
+while lkb_fmgr sends one or the other. This has not been confirmed by a run.
+
+Planted faults show that the checks can fail. On a copy of lkb_seq that
+asserts ``slot_open`` in S_ISSUE, ``open_gated`` fails at step 8. On a copy of
+lkb_regs without the full check on submission, ``jq_response`` fails, and with
+the FIFO head read one entry late ``jq_order`` and ``cq_order`` are left
+undecided, which ``make formal`` reports as a failure.
