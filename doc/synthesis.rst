@@ -274,22 +274,53 @@ netlist check pass.
 Full design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make synth`` has not been run on this RTL. Earlier RTL, with a combinational
-retirement bypass and no keep list, gave 2,063,412 cells and a worst slack of
--6,505 ps, with 12,760 of 62,438 endpoints failing, all through the bypass.
+=====================  ===========  ========  ===========  =====================================
+Unit                   Cells        Slack ps  Failing      Worst path
+                                              endpoints
+=====================  ===========  ========  ===========  =====================================
+lkb_mmpe (32)            1,973,472     -12.2            2  ring buffer control of the array
+                                                           into ``emit_par`` and ``a_par_reg``
+                                                           of PE 0
+lkb_mmarray, own            85,947    +714.7            0  ``mask_reg`` to ``alarm``
+lkb_resid                   58,989    +365.0            0  ``opc_reg`` of lkb_fadd to the
+                                                           vector residue prediction
+lkb_opmem                   14,036    +312.1            0  ``mask_reg`` of the array to
+                                                           ``code_reg`` of HB
+lkb_seq                     13,551    +280.7            0  held job state to ``ck0_par_reg``
+lkb_regs                    13,016    +131.1            0  ``mask_reg`` of the array to the
+                                                           AXI4 window
+lkb_fmgr                    12,991    +800.3            0  ``mask_reg`` of the array to
+                                                           ``event_pe_reg``
+lkb_fadd                    12,295    +382.3            0  ``state_reg`` to ``eq_acc_reg``
+Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
+Total                    2,184,297     -12.2            2
+=====================  ===========  ========  ===========  =====================================
+
+Of 83,293 endpoints 2 fail, with a total negative slack of 22.8 ps, both in
+PE 0. The path starts at a register of the array's ring buffer control,
+crosses its six-level buffer tree and the head multiplexer into PE 0, and
+ends after the PE's resolve adder in the parity of its first output word.
+The same path has +153.0 ps in the reduced build, whose ring buffer holds
+far fewer words. Both retirement modes give the plain run's worst slack. The
+SRAM macros have room: 1,122.8 ps on the worst path out of a macro and
+1,825.5 ps on the worst path into one. Synthesis and timing took 16 minutes.
+All 55 rows of the netlist check pass.
+
+An earlier run of this session's RTL, before the pass start was decoded a
+cycle ahead, gave -45.7 ps at 5 endpoints (the schedule's cycle compare into
+PE 0). The RTL before that, with a combinational retirement bypass and no
+keep list, gave 2,063,412 cells and -6,505 ps.
 
 Known issues
 ------------
 
-#. **Pass start into the PE** (``lkb_mmsched`` and the start logic of
-   ``lkb_mmarray.v``). In ``make synth-reduced`` the worst paths start at the
-   schedule's ``cyc_reg``, decide the pass start in the array and then run
-   through the PE's resolve stage into ``a_par_reg``, ``hi_par_reg``,
-   ``q_par_reg``, ``emit_par``, the high tree's ``group_err_reg`` and
-   ``err_qadd`` (-133.7 ps, 7 endpoints). The PE alone meets timing with
-   60 ps of input delay, so the start and its operands need to reach the PE
-   from registers.
-#. The PE is about 62,000 cells, so the 32 PEs of the full design are about
+#. **Ring buffer head into PE 0.** ``make synth`` misses 480 MHz by 12.2 ps
+   at two endpoints of PE 0 (``emit_par`` and ``a_par_reg``). The select of
+   the ring buffer's fall-through multiplexer comes from one register and
+   fans out through a six-level buffer tree before it reaches PE 0's resolve
+   adder. Register the head word, or give the select its own kept copies per
+   word group, without moving the round schedule.
+#. The PE is about 61,600 cells, so the 32 PEs of the full design are about
    2 million cells. The checker of the product tree (28,024 cells) is now
    larger than the tree it checks.
 #. Hold is not checked, and ``make pnr`` has not been run on these results.

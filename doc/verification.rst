@@ -12,8 +12,9 @@ initial state, uses fixed seeds, and ends with a line ``N passed, M failed``.
 What CI runs
 ------------
 
-``make ci`` runs four targets in this order. ``.ci/run`` installs the packages
-and then calls it.
+``make ci`` runs four targets side by side under ``make -j``, with the two
+full-size models started first because they take longest to build.
+``.ci/run`` installs the packages and then calls it.
 
 ==============  ==============================================================
 Target          What it does
@@ -24,7 +25,7 @@ Target          What it does
                 Liberty view) and fails on a latch, a logic loop, an undriven
                 or a multiply driven net.
 ``test``        Every unit and top-level test target below.
-``mutants``     The mutant rows of the units whose own tests pass.
+``mutants``     The mutant rows of every unit (all seven units' tests pass).
 ==============  ==============================================================
 
 Test targets
@@ -55,13 +56,19 @@ Target                     Contents
 ``test-fadd-smoke``,       Every lkb_fadd opcode and the lkb_resid tag and
 ``test-resid-smoke``       end checks on directed and random cases.
 ``mmarray_smoke``          lkb_mmarray alone at the reduced and formal sizes:
-                           MM, PROD, PRODNT, pass schedule, fault probes.
+                           MM, PROD, PRODNT, pass schedule, fault probes
+                           (fix bus stuck at the array register and at the PE
+                           inputs, a fault only in fix passes, counter copies,
+                           bypass parity, MM len_b).
 ``test-datapath-reduced``, lkb_mmarray, lkb_fadd and lkb_resid together against
 ``test-datapath-full``     a model of the algorithm: MM at s = 1 to 128 with all,
                            all but one and two active PEs, long A, product mode,
-                           both chains, every vector opcode, cycle budgets, the
-                           four-cycle quotient loop, and one forced fault per
-                           check domain.
+                           two multiplications in flight in both chain orders
+                           (with retired PEs, beside a product, and flushed in
+                           mid-pair), every vector opcode, cycle budgets, the
+                           four-cycle quotient loop, length checks, corrected
+                           and uncorrectable slot tags, and one forced fault
+                           per check domain.
 ``test-top``               lkb_top in the reduced build (4 PEs, 16 words): register
                            rules, RSA_CRT with plain and blinded exponents, all
                            lengths, corner cases, random jobs, queue, zeroize,
@@ -69,44 +76,71 @@ Target                     Contents
                            build: the 2,048-bit multiplication target, RSA-1024
                            and RSA-2048 signatures.
 ``test-top-fault``         Fault injection at the top level through hierarchical
-                           force and deposit.
-``test-top-perf``          Outside CI: RSA-2048 on both keys, RSA-4096, 1,024-,
-                           1,056- and 2,080-bit CRT keys, full-size corners and
-                           the longest MODEXP.
+                           force and deposit, in the reduced build: transient
+                           faults in every domain, retirement, a permanent
+                           fix-bus fault, a fault only in fix passes, flips of
+                           selects, lengths, tag valid bits, the write path,
+                           vector results and lkb_fadd's shared control, an
+                           MM with len_b out of range, aborts and lock.
+``test-top-perf``          Outside CI, on a flat full-size model with the fault
+                           injector: RSA-2048 and RSA-4096 with blinded
+                           exponents, both again after a permanent fault has
+                           retired one PE, the 2,048-bit multiplication with
+                           one PE retired, 1,024-, 1,056- and 2,080-bit CRT
+                           keys, full-size corners and the longest MODEXP.
 =========================  ====================================================
 
 Measured results
 ----------------
 
-=========================================  =============  ==========  =================
-Figure                                     Measured       Limit       Make target
-=========================================  =============  ==========  =================
-2,048-bit multiplication, issue to commit  228 cycles     260         ``test-top``
-1,024-bit multiplication                   126 cycles                 ``test-top``
-4,096-bit multiplication                   682 cycles                 ``test-top``
-2,048-bit multiplication, one PE retired   232 cycles     520         ``test-datapath-full``
-RSA-2048 CRT signature, verified,          384,493        360,000     ``test-top``
-dp and dq blinded by 64 bits               cycles
-RSA-4096 CRT signature                     not measured   1,450,000   ``test-top-perf``
-One PE alone, worst slack at 480 MHz       +39 ps                     ``synth-pe``
-Whole design, worst slack at 480 MHz       -6,505 ps                  ``synth``
-=========================================  =============  ==========  =================
+=========================================  ===============  ==========  ====================
+Figure                                     Measured         Limit       Make target
+=========================================  ===============  ==========  ====================
+2,048-bit multiplication, issue to commit  228 cycles       260         ``test-top``
+1,024-bit multiplication                   126 cycles                   ``test-top``
+4,096-bit multiplication                   682 cycles                   ``test-top``
+2,048-bit multiplication, one PE retired   234 cycles       520         ``test-top-perf``
+RSA-2048 CRT signature, verified,          324,059 cycles   360,000     ``test-top``
+dp and dq blinded by 64 bits
+RSA-4096 CRT signature, blinded            1,178,165        1,450,000   ``test-top-perf``
+                                           cycles
+RSA-2048 CRT signature, one PE retired     335,427 cycles   720,000     ``test-top-perf``
+RSA-4096 CRT signature, one PE retired     1,210,619        2,900,000   ``test-top-perf``
+                                           cycles
+p and q multiplication pair, RSA-2048      214 cycles                   ``test-top-perf``
+p and q multiplication pair, RSA-4096      418 cycles                   ``test-top-perf``
+Retry of a pair after a flush, s = 32      about 237        226         ``test-datapath-full``
+                                           cycles
+Retry of a pair after a flush, s = 64      about 441        328         ``test-datapath-full``
+                                           cycles
+One PE alone, worst slack at 480 MHz       +302.3 ps        0           ``synth-pe``
+Reduced top level, worst slack at 480 MHz  +153.0 ps        0           ``synth-reduced``
+Whole design, worst slack at 480 MHz       -12.2 ps         0           ``synth``
+=========================================  ===============  ==========  ====================
+
+The pair figures are the median distance between the issues of successive
+p and q multiplication pairs; the architecture's estimates are 214 and 418
+cycles. The limit of a retry is the specification's one multiplication plus
+100 cycles (126 + 100 at s = 32, 228 + 100 at s = 64).
 
 Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` across
-the seven units, 15 of them in control logic, each with the fault picked from
-a fixed list of operators by ``scripts/mutants.py``. These are deliberate test
-bugs: each is applied to a copy of ``rtl/`` and run against its unit's test. A
-mutant counts as killed only when the testbench reports a failure, a bound
-assertion stops the run or the cycle watchdog fires. A build error or a
-wall-clock time-out is an error, and an error fails ``make mutants``.
+the seven units, half of them in control logic, each with the fault picked
+from a fixed list of operators by ``scripts/mutants.py``. These are
+deliberate test bugs: each is applied to a copy of ``rtl/`` and run against
+the test named in its row. A mutant counts as killed only when the testbench
+reports a failure, a bound assertion stops the run or the cycle watchdog
+fires. A build error or a wall-clock time-out is an error, and an error fails
+``make mutants``. A row whose line has moved follows it by its text, a row
+whose line is gone leaves the table, and ``make mutants-draw`` then draws new
+rows to keep 30.
 
-The shares of lkb_opmem, lkb_regs, lkb_fmgr and lkb_seq run in CI. Of their
-17 rows, 16 are killed and one (row 29) survives and is waived with its
-reason in the table. A row whose line has moved is found again by its text. The rows of lkb_mmarray, lkb_fadd and lkb_resid have not been run,
-because their own test (``test-datapath``) still has known failures.
+Every unit's share runs in CI. Of the 30 rows, 29 are killed, none
+is waived, and row 29 survives as a known issue: eqy does not prove it
+equivalent (``python3 scripts/mutants.py eqy --ids 29``), and no test yet
+checks the slots that each issued operation names.
 
 Known issues
 ------------
@@ -114,51 +148,68 @@ Known issues
 Each line is a test that fails, a target that is missed, a feature that is
 not built yet, or a weakness found by a probe or by reasoning.
 
-- RSA-2048 CRT takes 384,493 cycles against the limit of 360,000
-  (``test-top`` reports it as a known issue). The array accepts one
-  multiplication at a time, so the p and q chains do not overlap, and the
-  datapath test ``inflight`` (full size) fails for the same reason: an s = 32
-  pair takes 246 cycles against about 214.
-- RSA-4096 and the one-PE-retired job targets have not been measured.
-- Timing is not closed. The whole design misses 480 MHz by 6,505 ps because
-  the retirement bypass is a plain multiplexer, so words can cross many
-  retired PEs in one cycle, and by 470 ps with no PE retired. Some of the
-  fixes in ``doc/synthesis.rst`` are in the RTL now (registered ring ends,
-  registered PE controls and input residue, a kept duplicate quotient adder
-  in ``lkb_mmqadd``) and synthesis has not been run again since.
-- One PE synthesizes to about 59,000 cells, so the 32 PEs are about 1.9
-  million cells against the architecture's estimate of about 300,000 for the
-  whole array.
-- The ring buffer is sized for at most four retired PEs, so the datapath test
-  ``mmfew`` (two active PEs at full size and s = 127) overflows it and stops
-  on a bound assertion.
-- A fault on the fix bus raises FIXBUS together with a PE_CSA alarm that names
-  the PE doing the fix pass, and the array reports one alarm per cycle with
-  the PE sources first. That PE is spared only because the word index differs
-  between the tries; if it matched, a healthy PE would be retired.
-- Some single flips always end in an abort rather than a recovery: a flip of
-  a job length register (the rollback does not restore it) and a flip on the
-  write path during exponentiation (the value is committed, and the retries
-  of the next operation read the same bad data).
-- lkb_mmarray does not range-check len_b of an MM.
-- lkb_fadd has no check on the control registers that both lanes share, and
-  vector operations have no residue prediction, so their result tags are
-  taken on trust.
-- The PE's pass counters are not duplicated, and the fix pass has no
-  per-pass residue check (the end check in lkb_resid covers it).
-- lkb_seq takes one extra cycle on its control steps and up to 11 cycles to
-  read an exponent row, beyond the two-cycle issue rule, and it sets up the N
-  context of RSA_CRT in full instead of from the p and q contexts.
-- The slot-tag valid bits have no ECC.
-- Mutant row 29 survives and is waived with its reason in the table; it has
-  not been shown equivalent with eqy. The mutant rows of lkb_mmarray,
-  lkb_fadd and lkb_resid have not been run.
-- Not built yet: SymbiYosys proofs, line and branch coverage, the kyupy
-  detection-coverage measurement, the 2,000-flip recovery campaign with
-  snapshots, the layout (``make pnr``) and the gate-level check from X.
-- CI takes about 15 minutes on eight cores against its ten-minute aim. Verilator emits a
-  separate copy of the PE for each of the 32 instances, so the full-size
-  models take several minutes to build.
+- One flush drops both multiplications in flight, as the architecture's
+  retry policy flushes every operation in flight. Retrying a pair therefore
+  costs about a whole pair: about 237 cycles at s = 32 against the
+  specification's 226, and about 441 at s = 64 against 328
+  (``test-datapath-full``). A retry with one operation in flight stays within
+  the limit.
+- Timing is not closed at full size: ``make synth`` misses 480 MHz by
+  12.2 ps at two endpoints of PE 0, on the path from the ring buffer's
+  fall-through select into PE 0's resolve adder (``doc/synthesis.rst``). This
+  is the best of the two full-size runs made on this RTL; the reduced build
+  (``make synth-reduced``) meets timing with +153.0 ps.
+- One PE synthesizes to about 61,600 cells, so the 32 PEs are about
+  2 million cells against the architecture's estimate of about 300,000 for
+  the whole array. The kept checker of the product tree (28,024 cells) is
+  larger than the tree it checks (12,655).
+- Hold is not checked, and ``make pnr`` and the gate-level check from X have
+  not been run.
+- The first A row of an operation arrives in exactly the cycle its first pass
+  start is decoded. A longer read latency than ``LKB_RD_LAT`` = 3 would need a
+  later first round, or raises ``ARR_CTL``.
+- A stuck bit in a PE's own fix-bus input register is reported as FIXBUS, so
+  that PE is never retired and its jobs abort. While FIXBUS silences a PE's
+  fix pass, that PE's parity errors on operand words of the other
+  multiplication in flight are dropped too.
+- A parity alarm on operand words that pass through an active PE running no
+  pass names the chain of that PE's last pass, which may be the other chain.
+- The PE's counter copies do not report a flip while the counter is idle; the
+  next pass reloads both.
+- A flip of lkb_fadd's phase bit raises FADD but is not repaired, so the unit
+  reads on the wrong phase until reset and the job aborts.
+- NINV has no residue prediction. A write fault on N' is caught by the PRODNT
+  that follows, which retries the PRODNT rather than the NINV, so the job
+  aborts.
+- The write-path residue covers data, not addresses. A flip of the write row,
+  bank or word index after the lanes is seen only by a later tag check, which
+  ends in an abort rather than a recovery.
+- A double flip in the job identity word ends in FAULT, but the completion
+  carries the corrupted tag and the output clear may go to another I/O slot
+  (the job's own slot stays closed). The working-slot choice, subroutine
+  context, return address, window mode and completion status of lkb_seq are
+  not duplicated; the first four rely on slot tags, residue checks and
+  rollback.
+- MODEXP and the p and q contexts still build R^2 mod N by about s + 83
+  modular doublings each.
+- lkb_seq issues one cycle after a commit; issuing in the commit cycle broke
+  value independence of the cycle count.
+- Mutant row 29 survives, and eqy does not prove it equivalent.
+- Release gating is proved only for 40 cycles after reset (the shortest
+  MONTMUL release) and checker soundness has no proof yet (``make formal``).
+- The netlist check treats a kept module's inputs as live, so a constant
+  driven into it from the parent is not seen, and it shows that both copies
+  of a pair exist, not that their compare reads them.
+- The full-size top model verilates the PE as a library, which testbench code
+  cannot reach into, so it has no fault injector and the fault tests run in
+  the reduced build. The full-size datapath model stays flat for the same
+  reason and is the longest build in CI.
+- CI took 850 s on eight cores while other jobs loaded the machine (2,158 s
+  of CPU time); the ten-minute aim has not been shown on an idle machine.
+- Not built yet: line and branch coverage, the kyupy detection-coverage
+  measurement, the 2,000-flip recovery campaign with snapshots, the layout
+  (``make pnr``) and the gate-level check from X. SymbiYosys proofs cover the
+  job queues and release gating only.
 
 Formal
 ------

@@ -41,10 +41,10 @@ The test command is
 make ci
 ```
 
-which runs `make lint`, `make elab`, `make test` and `make mutants`. It needs
-Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with the
-`cryptography` package, and OpenSSL's libcrypto headers (`libssl-dev`).
-`.ci/run` installs the packages and then runs it.
+which runs `make lint`, `make elab`, `make test` and `make mutants` side by
+side. It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
+the `cryptography` package, OpenSSL's libcrypto headers (`libssl-dev`) and
+ccache. `.ci/run` installs the packages and then runs it.
 
 ## Features and status
 
@@ -53,33 +53,45 @@ Working and tested at the top level:
 - MONTMUL, MODEXP with a fixed 4-bit window and exponents up to 64 bits past
   the modulus, and RSA_CRT with Garner recombination and verification with the
   public exponent before release, for any length from one word to MAX_WORDS.
-  The engine computes N', Ñ, R mod N and R^2 mod N itself.
-- The quotient-pipelined PE ring with a fix pass, product mode, predicted
-  parity on every carry-save layer, parity on the registers, a checked
-  quotient adder, per-pass residue checks that name the PE, and retirement of
-  failing PEs.
-- Residue end checks of every multiplication and slot tags on every read
-  stream, duplicated carry chains in lkb_fadd, SECDED on every word, and a
-  sequencer with duplicated counters and lengths, checkpoints and rollback.
+  The engine computes N', Ñ, R mod N and R^2 mod N itself, and joins R^2 mod N
+  of an RSA_CRT key from its prime contexts.
+- The quotient-pipelined PE ring with a fix pass, product mode and two
+  multiplications in flight, so the p and q chains of RSA_CRT overlap. A
+  retired PE is bypassed through registers outside it.
+- Predicted parity on every carry-save layer, parity on the registers, a
+  checked quotient adder, per-pass residue checks (the fix pass included) that
+  name the PE, and a fix-bus check that never names one.
+- Residue end checks of every multiplication, residue prediction of every
+  vector result, a residue check of every written word at the SECDED encoder,
+  slot tags on every read stream, duplicated carry chains and guarded control
+  in lkb_fadd, SECDED on every word and on the job state, and a sequencer with
+  complemented counter copies, checkpoints and rollback.
 - Retry, PE retirement, abort, the abort threshold and lock, zeroize with
   cancel, and the 16-entry error log.
 - AXI4-Lite registers with job and completion queues and the interrupt, and
   the AXI4 window onto HB with its access rules. `sw/lkb_pka_regs.h` is the
   register header.
+- Synthesis keeps every duplicate and checker, and `make synth` checks the
+  netlist for them.
 
-Not built yet: two multiplications in flight, formal proofs, coverage, the
-detection-coverage and recovery campaigns, and layout.
+Not built yet: coverage, the detection-coverage and recovery campaigns,
+layout and the gate-level check. SymbiYosys proofs cover the job queue and
+release gating only (`make formal`, outside CI).
 
 ## Measured results
 
 | Figure | Measured | Limit | Make target |
 |---|---|---|---|
 | 2,048-bit multiplication, issue to commit | 228 cycles | 260 | `make test-top` |
-| RSA-2048 CRT signature with verification, dp and dq blinded by 64 bits | 384,493 cycles (missed) | 360,000 | `make test-top` |
-| RSA-4096 CRT signature | not measured | 1,450,000 | `make test-top-perf` |
-| One PE alone, worst slack at 480 MHz, slow corner, before placement | +39 ps | 0 | `make synth-pe` |
-| Whole design, worst slack at 480 MHz (timing not closed) | -6,505 ps | 0 | `make synth` |
-| Whole design, cells | 2,063,412 | | `make synth` |
+| RSA-2048 CRT signature with verification, dp and dq blinded by 64 bits | 324,059 cycles | 360,000 | `make test-top` |
+| RSA-4096 CRT signature, blinded likewise | 1,178,165 cycles | 1,450,000 | `make test-top-perf` |
+| 2,048-bit multiplication, one PE retired | 234 cycles | 520 | `make test-top-perf` |
+| RSA-2048 CRT signature, one PE retired | 335,427 cycles | 720,000 | `make test-top-perf` |
+| RSA-4096 CRT signature, one PE retired | 1,210,619 cycles | 2,900,000 | `make test-top-perf` |
+| One PE alone, worst slack at 480 MHz, slow corner, before placement | +302.3 ps | 0 | `make synth-pe` |
+| Reduced top level (4 PEs), worst slack at 480 MHz | +153.0 ps | 0 | `make synth-reduced` |
+| Whole design, worst slack at 480 MHz | -12.2 ps at 2 endpoints (missed) | 0 | `make synth` |
+| Whole design, cells | 2,184,297 | | `make synth` |
 
 `doc/verification.rst` lists every test target and the known issues, and
 `doc/synthesis.rst` the timing paths and their fixes.
