@@ -860,6 +860,12 @@ working slot with CMP. Both streams are tag-checked, and a mismatch ends the
 job like a verification mismatch. So every job reads its output slot back
 before the slot opens.
 
+A failed compare is final. lkb_fmgr aborts on VERIFY, but lkb_seq does not
+rely on it: a retry that arrives after a failed compare ends the job with
+status VERIFY and a cleared slot instead of rolling back, because the
+rollback would land after the failed compare and the program could still
+reach its release. An abort that arrives together with a retry wins.
+
 The R^2 slots (58, 60 and 62) hold R^2·2^(-32) mod N of their context, which
 brings an s-word value into Montgomery form with one MM. The entry-0 slots of
 the window tables (16 and 32) hold the constant 1, and table entry 0 is read

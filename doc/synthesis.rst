@@ -202,36 +202,36 @@ One PE (``make synth-pe``)
 =====================  =======  ======================================================
 Part                   Cells    Contents
 =====================  =======  ======================================================
-lkb_mmpe, own logic    17,445   Registers, resolve adder, pass control, accumulate
+lkb_mmpe, own logic    16,833   Registers, resolve adder, pass control, accumulate
                                 stage, residue checks
-u_prod_tree            40,707   Both 32x32 partial-product arrays and their 64-row
-                                3:2 tree (12,683), and its checker (28,024)
+u_prod_tree            40,679   Both 32x32 partial-product arrays and their 64-row
+                                3:2 tree (12,655), and its checker (28,024)
 u_acc.u_acc_tree        1,581   Six-input accumulate tree (529) and its checker
 u_acc.u_hi_tree         1,102   Five-input tree of the carried high part (376) and
                                 its checker
 u_qadd_dup                591   Second quotient adder
 u_ctl_dup                 165   Complemented copy of the pass counters
-Total                  61,591
+Total                  60,951
 =====================  =======  ======================================================
 
 ===================  ==============================  =========  ============================
 Stage                Worst endpoint                  Slack ps   Start of the worst path
 ===================  ==============================  =========  ============================
-Product              ``prod_par_reg``                  +265.5   ``fix_on`` of the control
-Checks               ``group_err_reg`` of the          +307.0   ``fix_on`` of the control
+Product              ``prod_par_reg``                  +241.5   ``fix_on`` of the control
+Checks               ``group_err_reg`` of the          +315.4   ``fix_on`` of the control
                      product tree
-Checks               ``err_qadd``                      +332.7   ``fix_resolve_qf0``
-Residue              ``u_res.delta_reg``               +409.4   ``u_res.mul_a_reg``
-Accumulate           ``hi_par_reg``                    +576.2   ``fix_acc_t``
-Product              ``prod_sum_reg``                  +693.4   ``fix_on`` of the control
-Resolve              ``q_data``                        +728.2   ``m_link_carry``
-Checks               ``err_word``                     +1028.3   ``prod_sum_reg``
-Accumulate           ``m_link_sum_par``               +1113.1   ``fix_acc_t``
+Checks               ``err_qadd``                      +356.6   ``fix_resolve_qf1``
+Residue              ``u_res.delta_reg``               +435.4   ``u_res.mul_q_reg``
+Resolve              ``a_par_reg``                     +511.1   ``m_link_carry``
+Accumulate           ``hi_par_reg``                    +604.3   ``fix_acc_t``
 ===================  ==============================  =========  ============================
 
-All 1,955 endpoints meet 2,083 ps, the worst by 265.5 ps. Synthesis took
-about 3 minutes of CPU time. All 16 rows of the netlist check that apply to
-the PE pass.
+All 1,956 endpoints meet 2,083 ps, the worst by 241.5 ps, which is about
+12% of the cycle left for wires and clock skew. The worst path runs from
+``fix_on`` through the operand select of the second multiplier, nine
+carry-save layers and the layer parity into the product register's parity.
+Synthesis and timing took under 3 minutes. All 16 rows of the netlist check
+that apply to the PE pass.
 
 The keep list matters here. The same PE synthesized with an empty keep list
 (``make synth-pe SYN_KEEP=``) loses ``lkb_mmqadd`` and ``lkb_mmpe_ctl_dup``
@@ -245,31 +245,32 @@ Reduced top level (``make synth-reduced``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (4)               247,152    -133.7            7  ``cyc_reg`` of a schedule into
-                                                           ``a_par_reg`` of a PE
-lkb_mmarray, own            29,800    +754.3            0  ``mask_reg`` to ``alarm``
-lkb_resid                   60,060    +422.3            0  ``opc_reg`` of lkb_fadd to the
+lkb_mmpe (4)               246,992    +153.0            0  ring buffer count into
+                                                           ``a_par_reg`` of PE 0
+lkb_mmarray, own            29,857    +899.0            0  ``iters_reg`` of a schedule to
+                                                           ``alarm``
+lkb_resid                   58,897    +386.4            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_opmem                   14,245    +513.2            0  ``mask_reg`` of the array to
+lkb_opmem                   14,104    +525.1            0  ``mask_reg`` of the array to
                                                            ``code_reg`` of HB
-lkb_seq                     13,597    +276.5            0  job state word to ``ck0_par_reg``
-lkb_regs                    13,206    +347.3            0  ``mask_reg`` of the array to the
+lkb_seq                     13,600    +302.9            0  held job state to ``ck0_par_reg``
+lkb_regs                    13,206    +359.2            0  ``mask_reg`` of the array to the
                                                            AXI4 window
 lkb_fadd                    12,224    +449.0            0  ``state_reg`` to ``eq_acc_reg``
-lkb_fmgr                    11,957    +966.6            0  ``mask_reg`` of the array to
-                                                           ``orig_word_reg``
+lkb_fmgr                    12,408    +942.7            0  ``mask_reg`` of the array to
+                                                           ``event_pe_reg``
 Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                      402,241    -133.7            7
+Total                      401,288    +153.0            0
 =====================  ===========  ========  ===========  =====================================
 
-The lkb_mmarray row includes its two schedules (``lkb_mmsched``, 9,888 and
-9,712 cells) and the four slot bypasses (711 cells each). Of 25,030 endpoints
-7 fail, all of them PE registers, and the total negative slack is 477 ps. No
-path crosses more than one PE, and both retirement modes give the plain run's
-worst slack (the reduced build has no PE 8 to 11). The SRAM macros have room:
-1,089.3 ps on the worst path out of a macro and 1,825.5 ps on the worst path
-into one. Synthesis took about 8 minutes of CPU time. All 55 rows of the
-netlist check pass.
+The lkb_mmarray row includes its two schedules (``lkb_mmsched``, 9,830 and
+9,827 cells) and the four slot bypasses (711 cells each). All 25,138
+endpoints meet timing. No path crosses more than one PE, and the pass start
+reaches every PE from registers of the schedule. The SRAM macros have room:
+1,078.0 ps on the worst path out of a macro and 1,825.5 ps on the worst path
+into one. All 55 rows of the netlist check pass. Before the pass start was
+decoded a cycle ahead, the same build missed by 133.7 ps at seven PE
+endpoints, all from the schedule's cycle compare.
 
 Full design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -113,7 +113,7 @@ Retry of a pair after a flush, s = 32      about 237        226         ``test-d
                                            cycles
 Retry of a pair after a flush, s = 64      about 441        328         ``test-datapath-full``
                                            cycles
-One PE alone, worst slack at 480 MHz       +302.3 ps        0           ``synth-pe``
+One PE alone, worst slack at 480 MHz       +241.5 ps        0           ``synth-pe``
 Reduced top level, worst slack at 480 MHz  +153.0 ps        0           ``synth-reduced``
 Whole design, worst slack at 480 MHz       -12.2 ps         0           ``synth``
 =========================================  ===============  ==========  ====================

@@ -434,10 +434,15 @@ module lkb_seq #(
       status_next = `LKB_STAT_FAULT;
     end
 
-    // Rollback to the oldest operation in flight, or to the last commit
-    if (rollback) begin
-      vfail_next = 1'b0;
-      if (!ck_ok) begin
+    // Rollback to the oldest operation in flight, or to the last commit. A failed
+    // verification is never resumed, whatever the fault manager asks, because the
+    // rollback would land after the failed compare and the job could still release.
+    // An abort in the same cycle wins as well.
+    if (rollback && !op_abort) begin
+      if (vfail_reg) begin
+        state_next  = S_CLEAR;
+        status_next = `LKB_STAT_VERIFY;
+      end else if (!ck_ok) begin
         al_fire = 1'b1;
         al_why  = AR_CKPT;
       end else begin

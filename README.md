@@ -88,7 +88,7 @@ release gating only (`make formal`, outside CI).
 | 2,048-bit multiplication, one PE retired | 234 cycles | 520 | `make test-top-perf` |
 | RSA-2048 CRT signature, one PE retired | 335,427 cycles | 720,000 | `make test-top-perf` |
 | RSA-4096 CRT signature, one PE retired | 1,210,619 cycles | 2,900,000 | `make test-top-perf` |
-| One PE alone, worst slack at 480 MHz, slow corner, before placement | +302.3 ps | 0 | `make synth-pe` |
+| One PE alone, worst slack at 480 MHz, slow corner, before placement | +241.5 ps | 0 | `make synth-pe` |
 | Reduced top level (4 PEs), worst slack at 480 MHz | +153.0 ps | 0 | `make synth-reduced` |
 | Whole design, worst slack at 480 MHz | -12.2 ps at 2 endpoints (missed) | 0 | `make synth` |
 | Whole design, cells | 2,184,297 | | `make synth` |
