@@ -128,7 +128,7 @@ access. Placement rules, which lkb_seq follows and assertions check:
 - An operation never writes a bank that it reads.
 - MD carries only N, Ñ and N'. They enter either as modulus streams or, in the
   N'·N product of setup, as the A and B operands.
-- SEQ_E reads only while no datapath operation is in flight.
+- SEQ_E reads only while no operation that reads or writes HB is in flight.
 
 Sideband
 ~~~~~~~~
@@ -148,6 +148,22 @@ single-bit error is corrected on read and counted. A double-bit error on an
 engine read raises an ``ECC`` alarm naming the bank and word address, and the
 returned data is then undefined. On a host read it gives SLVERR and is counted
 in the uncorrectable counter, and it raises no alarm.
+
+Write residue
+~~~~~~~~~~~~~
+
+For every engine write request lkb_opmem returns, one cycle later, the
+residue modulo 2^16-1 of each of the two words as they leave the encoders
+(``wr_res_valid``, ``wr_res_chain``, ``wr_res``). The residue is taken from
+the data field of the codes, which is the data that the macros store. A word
+that the word mask leaves out, or a write that no bank took because the
+sweep or a slot clear held the bank, counts as zero. lkb_resid compares the
+sum of these rows with the write stream before the operation commits.
+
+The slot-clear writer and the sweep write a constant zero code and have no
+such check. A fault there can only leave a wrong value in a slot that nothing
+reads unchecked: the sweep leaves every tag invalid, and a cleared output
+slot never opens to the host.
 
 Slot clear
 ~~~~~~~~~~
@@ -201,9 +217,9 @@ chain, the modulus context, four lengths in words (``len_a``, ``len_b``,
 ``len_n`` and ``len_d``) and three operands (A, B, D), each a bank, word address
 and slot id.
 
-Lengths must lie in 1 <= ``len_a`` <= MAX_WORDS + 2 and 1 <= ``len_n`` <=
-MAX_WORDS. lkb_mmarray raises ``ARR_CTL`` for a length outside that range
-instead of computing with it.
+Lengths must lie in 1 <= ``len_a`` <= MAX_WORDS + 2, 1 <= ``len_b`` <=
+MAX_WORDS + 1 and 1 <= ``len_n`` <= MAX_WORDS. lkb_mmarray raises ``ARR_CTL``
+for a length outside that range instead of computing with it.
 
 ========  =========================================================================
 Opcode    Result
@@ -318,14 +334,16 @@ product into lkb_fadd, which checks the two lowest words and adds one.
 Array
 -----
 
-Passes and stages
-~~~~~~~~~~~~~~~~~
+Slots and passes
+~~~~~~~~~~~~~~~~
 
-One iteration is one pass of a PE over the words of T. Iteration i goes to the
-i-th active PE in ring order, starting at PE 0 for every operation. T words
-travel from PE to PE in carry-save form through the link register of each PE.
-The operand words b_j and ñ_j travel beside them through two registers per hop,
-and a_i is latched by the PE at the start of its pass.
+The ring has NUM_PE slots. Each slot holds a PE and a retirement bypass
+(``lkb_mmbypass``), and a registered mask picks the output of one of them, so a
+word never crosses more than one slot in a cycle. One iteration is one pass of
+a PE over the words of T. T words travel from slot to slot in carry-save form
+through the link register of each PE. The operand words b_j and ñ_j travel
+beside them through two registers per hop, and a_i is latched by the PE at the
+start of its pass.
 
 A PE has three register stages:
 
@@ -345,11 +363,159 @@ word-0 products in its product register at the end of x_k + 1. Output word 1
 leaves at the end of x_k + 2, so PE k+1 resolves q_(k+1) at x_k + 2 and PE k+2
 resolves q_(k+2) at exactly x_k + 4. The start spacing is two cycles.
 
-A pass covers s+3 words of T. After the last active PE, T goes through the
-ring buffer to PE 0 for the next round. When s+3 is more than twice the number
-of active PEs, the buffer holds the words while PE 0 finishes its previous
-pass, at most s+3-2P words. B and Ñ enter the ring at PE 0 and every round
-re-reads them from their banks.
+Inside a PE
+~~~~~~~~~~~
+
+``lkb_mmpe`` holds the resolve and product stages and every pipeline
+register. The accumulate stage, the control, the checks and the redundant
+copies sit in modules of their own:
+
+=====================  ==========================================================
+Module                 Contents
+=====================  ==========================================================
+``lkb_mmpe_acc``       Accumulate and high trees, their operand muxes and the
+                       fix-pass delay line
+``lkb_mmpe_ctl``       Pass counters and every flag that steers the datapath,
+                       decoded from the next state and registered
+``lkb_mmpe_ctl_dup``   Complemented copy of the pass counters
+``lkb_mmpe_res``       Per-pass residue checks of normal and fix passes
+``lkb_mmqadd``         Second quotient adder, built as a complemented subtraction
+``lkb_mmcsa``          Carry-save tree with a parity check on every layer
+``lkb_mmpe_csa_chk``   Sum, majority and equivalence-tester parities of one tree
+=====================  ==========================================================
+
+Synthesis can prove a duplicate equal to the logic it checks and fold the
+compare away, so ``lkb_mmqadd``, ``lkb_mmpe_ctl_dup`` and ``lkb_mmpe_csa_chk``
+must stay separate hierarchies in the netlist. The datapath never sees a
+compare against the pass length. For example, ``link_use`` for cycle j+1 is
+formed in cycle j from the next value of the word counter.
+
+Each 3:2 layer of a tree is checked on its own. The parity of the layer's
+three inputs must equal the parity of its sum outputs, and the parities of
+the sum, the majority and the equivalence tester ((x | y | z) & ~(x & y & z),
+which equals sum XOR majority bit by bit) must add up to zero. Layer 0 takes
+its input parities from the operands (a partial-product row has the parity of
+its select bit times the operand parity), and every later layer takes them
+from the checker of the layer before. No parity is carried through the whole
+tree, so the deepest check is only a few gates longer than the tree itself.
+The last layer of the product tree is the exception. It passes predicted
+parities of its two outputs to the product register, and the register's
+parity check in the next cycle covers that layer, which keeps the 65-bit
+parity trees of the product out of the product cycle.
+
+The PE reports on its own outputs, each registered and each quiet while the
+PE is retired:
+
+============  ===============================================================
+Output        Raised when
+============  ===============================================================
+``err_csa``   A layer of the product, accumulate or high tree fails its
+              check. The flags of the three trees are registered
+              before they are combined, so the alarm comes one cycle later
+              than the other register checks, with the word of the cycle in
+              which the tree worked.
+``err_reg``   A pipeline, link, operand, delay-line or result register fails
+              its parity
+``err_qadd``  The two quotient adders disagree
+``err_pass``  A normal pass or a fix pass fails its residue check
+``err_ctl``   A pass emits the wrong word count, a pass starts without the
+              first link word, or the counter copy disagrees
+``err_fix``   A fix-bus word fails its parity at the PE's fix input register
+============  ===============================================================
+
+The fix pass is checked with
+
+.. code-block:: text
+
+    |T'| = |T_m| + |q_f|·|N|        (mod 2^16-1)
+
+which holds because T_m + q_f·N is exactly T'·2^64. |T_m| is summed from the
+link words as they arrive, |N| from the fix-bus words, and |q_f| from the two
+multiplier registers once they hold q_f. The residues are kept in carry-save
+form (the carry out of bit 15 goes to bit 0), and the check adds the
+complement of the expected value and tests the pair for zero, so no 16-bit
+adder is in the path. The last word of T' is still in the link register when
+the check is made, one cycle after the last accumulate cycle, so
+``err_pass`` of a fix pass is asserted in the cycle of the array's last
+result word and the array needs no extra cycle.
+
+A bad fix-bus word is never the PE's fault. The product stage uses the bus
+word in the cycle it arrives, and ``fix_prev_reg`` holds the same word one
+cycle later, which is when the registered tree flags of that cycle are
+looked at. When ``err_fix`` fires, the PE drops ``err_csa``, ``err_reg`` and
+the fix-pass ``err_pass`` for the rest of the pass, because a bad N word
+makes all of them fire too. The array reports ``err_fix`` as FIXBUS with no
+PE named, so a stuck bus bit ends in an abort and never in a retirement.
+
+The counter copy counts down in complemented form from its own start and
+stop conditions. It compares the run flags every cycle and the counter values
+while a pass runs. An idle counter is reloaded by the next start, so a flip in
+it does no harm, and an alarm for it would repeat on every operation until
+this PE happened to start that kind of pass again.
+
+Schedule
+~~~~~~~~
+
+Every operation has its own schedule (``lkb_mmsched``, one per chain). A
+schedule walks the physical slots in rounds. Slot k of a round comes up at the
+round start plus 2k, and an active slot then starts the next pass while a
+retired slot starts none. Iterations therefore go to the active slots in ring
+order, and the fix pass goes to the next active slot after the last iteration,
+in a new round if the last iteration took the last active slot. Rounds are
+max(2·NUM_PE, W) cycles apart whatever the mask, where W is the pass length
+(s+3 words for MM, len_b+2 for PROD and PRODNT). Round 0 of every operation
+starts at slot 0, seven cycles after the operation starts, which leaves time
+for the first reads.
+
+A slot event is decoded one cycle ahead, by comparing the cycle count plus one
+with the next start, and the whole start bundle is registered in the schedule:
+the slot's start bit, the mode, the A word with its parity and the emit counts.
+The compare and the A queue read are therefore out of the resolve cycle, and
+only the two-way chain select in the array sits between these flops and the
+PEs. The decode sees the same state as the event itself, because two events are
+at least two cycles apart and the mask changes only while both schedules are
+idle. The price is that the A word must be in its queue one cycle before its
+pass starts. With the three-cycle read latency the first A row is in the queue
+by the cycle in which the first start is decoded, with no cycle to spare, so a
+longer read latency needs a later round 0. A start decoded with an empty A
+queue raises ``ARR_CTL``.
+
+Round r reads B and Ñ again and feeds them into slot 0 from the round start
+plus one. Its T words enter slot 0 from the ring head at the round start: zeros
+in round 0, the ring buffer output after that.
+
+Ring buffer
+~~~~~~~~~~~
+
+The ring input is always the output of slot NUM_PE-1 and the head is always
+slot 0. Word j of a round leaves slot NUM_PE-1 at the round start plus
+2·NUM_PE + j, and the next round reads it at the round start plus the period
+plus j. The buffer takes words only in that window of a round that a later
+round reads, and it holds at most W − 2·NUM_PE words, or
+MAX_WORDS + 3 − 2·NUM_PE (67 in the full build) for every mask the array
+accepts. While it is empty, words pass straight through, so a period of
+2·NUM_PE needs no storage.
+
+Retirement
+~~~~~~~~~~
+
+A retired PE may keep a permanent fault in its registers, so its slot forwards
+the link and operand words through the registers of the bypass instead, two
+stages on each lane. That is one start spacing, so to the ring a retired slot
+looks like an active one that starts no pass. The bypass keeps the parity of
+every word and checks it at its output stage. A failure there raises RING for a
+link word and FEED for an operand word, and never names a PE. The bypass
+registers hold zero while the slot is active.
+
+``retired_mask`` is registered into the array while neither chain has an
+operation in flight, and ``ready`` waits one cycle after a change. lkb_fmgr
+changes the mask only while the array is idle and never leaves fewer than one
+PE active. A mask with no active PE makes every operation raise ``ARR_CTL``
+and run no pass.
+
+A retired PE costs one iteration per round. A 2,048-bit MM with one PE retired
+runs 67 iterations in rounds of 31, 31 and 5 and then the fix pass, against
+32, 32 and 3 with every PE, because the round length stays at 67 cycles.
 
 Fix pass and output
 ~~~~~~~~~~~~~~~~~~~
@@ -362,7 +528,49 @@ at most, as a sum word and a 33-bit carry word whose total is the word's value
 (``LKB_CSW``). lkb_fadd resolves them with a carry chain and writes them.
 
 The array also sends every q_i (``q_valid``/``q_data``) and the two words of q_f
-(``qf_valid``/``qf_data``, low word first) to lkb_resid.
+(``qf_valid``/``qf_data``, low word first) to lkb_resid. Every stream names the
+chain of the operation that owns the word in ``res_chain``, ``q_chain`` and
+``qf_chain``.
+
+Two in flight
+~~~~~~~~~~~~~
+
+The p and q chains of RSA_CRT are independent, so the array runs one
+operation of each at once. ``ready`` is high while at least one schedule is
+free, and while one operation is in flight lkb_seq issues only an operation of
+the other chain. The second operation is accepted at once and waits in its
+schedule until the ring can take it.
+
+A pass holds its PE from its start for W + 3 cycles (the words, then the
+per-pass residue check), and a fix pass for W + 8 cycles (its own residue check
+included). Both operations start at slot 0 with the same slot offsets, so if
+the first starts a pass at cycle t on slot k that holds the PE for o cycles,
+the second must start its round 0 at slot 0 no earlier than t + o − 2k. Its later rounds come later still, so round
+0 is the only one to check. The schedule of the first operation keeps the
+number of cycles until the latest of these bounds (``free_in_reg``).
+
+The streams must not meet either. The second operation goes only when the
+first has placed every pass and issues its last read in that cycle, and its own
+first B and Ñ reads come at least two cycles later. All reads of the second
+operation therefore come after those of the first, so the two never compete
+for a port or a bank, and their quotient streams never interleave. An MM sends
+result words only in its fix pass, after the first operation's last result
+word. A product operation sends them from its third pass on, so it also waits
+for the other chain's last result word.
+
+The second operation goes when both hold and ``free_in_reg`` is at most 7.
+For s = 32 with every PE active, say the first operation starts round 0 at
+cycle S. Round 1 starts at S + 64 with iterations 32 to 34 on slots 0 to 2 and
+the fix pass on slot 3 at S + 70. Slot 0 is free at S + 64 + 38 = S + 102, and
+slot 3 at S + 70 + 43 = S + 113, which is S + 107 in slot-0 time. The 16 rows
+of N for the fix bus are read from S + 70 to S + 100, so the second operation
+goes at S + 100 and starts round 0 at S + 107, which is the architecture's 107
+cycles. For s = 64 the fix pass starts on slot 3 at S + 140, slot 3 is free at
+S + 209 in slot-0 time, the last N row is read at S + 202 and the second
+operation starts at S + 209. The datapath test ``inflight``
+(``make test-datapath-full``) measures 232 and 436 cycles from the first issue
+to the second operation's end, which is 107 and 209 cycles more than one
+multiplication alone.
 
 Checks of the array
 ~~~~~~~~~~~~~~~~~~~
@@ -375,37 +583,49 @@ Parity of pipeline and link   PE_REG                  PE, word, iteration, chain
 registers
 Checked quotient adder        PE_QADD                 PE, iteration, chain
 Per-pass residue              PE_PASS                 PE, iteration, chain
-Ring buffer parity            RING                    source only
-Feed register parity          FEED                    source only
-Fix bus parity                FIXBUS                  source only
-Iteration and word counts,    ARR_CTL                 source only
-duplicated counters
+Ring buffer parity, bypass    RING                    chain
+link parity
+Feed register parity, A       FEED                    chain
+word parity, bypass operand
+parity
+Fix bus parity, at the array  FIXBUS                  chain
+and at the fix PE's input
+Iteration and word counts,    ARR_CTL                 chain
+duplicated counters, lengths,
+issue to a busy chain
 ============================  ======================  ==============================
 
-Only the first four may lead to retirement. The alarm's detail field holds
-the operation's slot of D for every array alarm. PE_CSA and PE_REG name word
-j when the faulty tree worked, or the faulty register was loaded, in cycle
-x + 1 + j of the pass (x is the resolve cycle), which is the cycle in which
-the product stage takes operand word j and the accumulate stage forms output
-word j. In the fix pass j counts from the first word of T + q_f·N. PE_QADD
-and PE_PASS name word 0.
+Only the first four may lead to retirement. The chain of a PE alarm is the
+chain of the pass the PE runs, taken when the pass starts. The alarm's detail
+field holds the slot of D of that chain's operation. PE_CSA and PE_REG name
+word j when the faulty tree worked, or the faulty register was loaded, in cycle
+x + 1 + j of the pass (x is the resolve cycle), which is the cycle in which the
+product stage takes operand word j and the accumulate stage forms output word
+j. In the fix pass j counts from the first word of T + q_f·N. PE_QADD and
+PE_PASS name word 0.
 
-Retirement
-~~~~~~~~~~
+Besides ``len_a`` and ``len_n``, the array checks 1 <= ``len_b`` <=
+MAX_WORDS + 1 for every array operation, MM included (B below 2N counts as s+1
+words). An operation with a length out of range raises ``ARR_CTL`` and runs no
+pass. So does an operation issued for a chain whose schedule is busy, and it is
+dropped.
 
-``retired_mask`` removes PEs from the ring by a bypass around their
-arithmetic and registers, and their iterations go to the remaining PEs in ring
-order. lkb_fmgr changes the mask only while the array is idle and retires at
-most four PEs (at most NUM_PE - 1 in the small builds), so the ring buffer is
-sized for NUM_PE - 4 active PEs in the full build.
+The iteration and result word counts of each schedule are kept twice, the
+second copy in complement (``iter_inv_reg``, ``res_count_inv_reg``) so that
+synthesis cannot merge the two, and compared every cycle.
 
-Two in flight
-~~~~~~~~~~~~~
+Flush
+~~~~~
 
-The p and q chains of RSA_CRT are independent. A multiplication of the other
-chain may start once every PE it will use is free when its pass arrives. At
-most two multiplications are in flight, each with its own chain tag, residues
-and commit. The phases of chain 1's streams are the opposite of chain 0's.
+``dp_flush`` is one signal for every datapath unit and drops both operations,
+because lkb_fadd and lkb_resid hold state of both chains and one flush keeps
+their recovery simple. lkb_fmgr then retries both. The datapath is idle five
+cycles after the flush, and the retry of a pair then costs one pair time: 232
+cycles for s = 32 and 436 for s = 64 (``make test-datapath-full``). The
+specification allows one multiplication plus 100 cycles per retry, 226 and 328
+cycles, so a retry with both chains in flight goes over that limit, by about 10
+cycles at s = 32 and 110 at s = 64. A retry with one operation in flight stays
+within it.
 
 Vector unit (lkb_fadd)
 ----------------------
@@ -418,6 +638,41 @@ An alarm (``FADD``) names the word index in ``word`` and the operation's D slot
 in the detail field. N' is computed bit-serially (64 steps of a shift and a
 conditional add), which takes a fixed 64-plus-read cycles.
 
+The lane compare cannot see a fault in what both lanes share, so that state
+is checked on its own in ``lkb_fadd_guard``:
+
+- The control registers that both lanes use (the copy of the descriptor, the
+  pass configuration, the state, pass and word counters, the pending array
+  results and the phase bit) carry one parity bit per byte. The parity is
+  predicted from the next values and compared every cycle.
+- The flags and branch bits (the sign of A, ``ge`` of CANON, the borrow of
+  MSUB, the carry flag, the zero accumulator, ``flag_lt``, ``flag_eq`` and
+  ``flag_neg``) are derived a second time from the check lane's carries and
+  sum, kept complemented, and compared with the unit's own copies every
+  cycle. A flush clears both copies.
+
+Either failure raises ``FADD`` naming the current word. CMP writes nothing,
+so it has no residue check, and this second derivation of its flags is what
+covers it. Note that a flip of the phase bit is detected but not repaired: the
+unit then reads on the wrong phase until reset, and the job ends in an abort.
+
+For the residue prediction in lkb_resid, lkb_fadd reports two values that are
+valid from ``done`` until the next issue:
+
+================  ==================================================================
+Output            Value
+================  ==================================================================
+``vec_branch``    The branch of the writing pass: the sign of A for DBL and NORM,
+                  ``ge`` (A >= N) for CANON, the borrow (A < B) for MSUB, otherwise 0
+``vec_high``      Residue of the sum words at and past ``len_d`` in the writing pass
+                  (computed but not written), plus the carries out of the last word
+                  (0 to 2, because MSUB adds three operands)
+================  ==================================================================
+
+The two lanes, the two N' engines and ``lkb_fadd_guard`` are modules of their
+own that synthesis must keep as separate hierarchies, so that no copy is
+merged with the logic that it checks.
+
 Residues (lkb_resid)
 --------------------
 
@@ -429,10 +684,64 @@ sums the q_i of each chain and checks at ``op_end``:
 - PROD: |A|·|B| = |D|; PRODNT: |A|·|B| + 1 = |D|;
 - every tag check of every stream of the operation.
 
-It also gives lkb_mmarray the tags of the B slot and of the context's Ñ slot
-for each chain (``ctx_res_b``, ``ctx_res_nt``), valid two cycles after the
-issue, for the per-pass check. Alarms are ``RES_MUL`` (end check, naming the D
-slot) and ``RES_TAG`` (naming the slot whose tag failed).
+- every vector operation other than CMP and NINV: the predicted residue of
+  D, below;
+- every operation that writes: the residue of its write stream, which becomes
+  the tag, equals the residue of the rows that lkb_opmem encoded.
+
+Vector operations are predicted from the residues of the operand streams on
+FADD_A, FADD_B and FADD_N, which are also tag-checked, and from ``vec_branch``
+(b) and ``vec_high`` (h) of lkb_fadd. A pass over W words adds up to three
+word streams and a carry in, V = P + Q + R + c_in, writes the low ``len_d``
+words of V as D and leaves the rest in h. Every power of 2^16 is 1 modulo
+2^16-1, so a word stream that is complemented over its W words has the negated
+residue, and a doubling that shifts out the top bit s has residue 2\|A\| - s.
+Hence:
+
+=========  =====================================================
+Opcode     Predicted \|D\| (modulo 2^16-1)
+=========  =====================================================
+ADD        \|A\| + \|B\| - h
+SUB        \|A\| - \|B\| + 1 - h
+DBL        2\|A\| - 1 + \|N\| - h if b, else 2\|A\| - \|N\| + 1 - h
+NORM       \|A\| + \|N\| - h if b, else \|A\| - h
+CANON      \|A\| - \|N\| + 1 - h if b, else \|A\| - h
+MSUB       \|A\| - \|B\| + 1 + \|N\| - h if b, else \|A\| - \|B\| + 1 - h
+COPY       \|A\| - h
+CLEAR      0
+POW2       2^(k mod 16) if k < 32·len_d, else 0
+=========  =====================================================
+
+For example, an ADD of two 4-word values that carries out of the top word has
+h = 1, and \|D\| = \|A\| + \|B\| - 1. In DBL a negative A has its sign
+shifted out, which is the -1 of the first form. The opcode, ``len_d`` and k of
+POW2 are lkb_resid's own copies from the issue, so an opcode fault in lkb_fadd
+does not move the prediction. The branch itself comes from lkb_fadd and is
+covered by ``lkb_fadd_guard``. A wrong word that leaves lkb_fadd after the lane
+compare (the check stage, the row packer or the write register) fails this
+check, and so does a wrong word in the unwritten part, which is safe.
+
+The write-path check compares the write stream as lkb_resid taps it at the
+port with the residue that lkb_opmem takes after its encoders. A flip between
+the port and the encoders, or an engine write that a bank did not take, fails
+the check before the commit, so the operation that produced the data is the
+one retried. Both sums have the same two-stage timing, so they are complete
+when the end check is taken.
+
+Alarms are ``RES_MUL`` (end check, naming the D slot) and ``RES_TAG`` (naming
+the slot whose tag failed). The detail field of ``RES_MUL`` gives the reason
+in bits 15:12 (1 product identity, 2 vector prediction, 3 write path) and the
+slot in bits 5:0.
+
+The 64 valid bits of the slot tags share one extended Hamming word (64 data
+and 8 check bits) that is decoded every cycle. Readers get the corrected bits,
+and a single error is written back in the next cycle. A double error makes
+every tag check fail (``RES_TAG`` on the next read) until the next
+``tags_clear``, because the valid bits can no longer be trusted.
+
+lkb_resid also gives lkb_mmarray the tags of the B slot and of the context's
+Ñ slot for each chain (``ctx_res_b``, ``ctx_res_nt``), valid two cycles after
+the issue, for the per-pass check.
 
 Sequencer (lkb_seq)
 -------------------
@@ -451,29 +760,97 @@ MODEXP      Setup, to-Montgomery of the base, 16-entry table (table[0] = R mod
             N), then for every 4-bit window four squarings and one multiplication
             by the table entry, from-Montgomery, CANON into a working slot,
             release.
-RSA_CRT     Setup for p and q, m mod p and m mod q, both exponentiations in
-            lockstep, m_q reduced mod p by one CANON, Garner h = qinv·(m_p - m_q)
-            mod p, S = m_q + q·h, verification S^e mod N == m mod N with S read
-            back from the output slot, release.
+RSA_CRT     Setup for p and q, N' and Ñ of N, R^2 mod N from the p and q
+            constants, m mod p and m mod q, both exponentiations in lockstep,
+            m_q reduced mod p by one CANON, Garner h = qinv·(m_p - m_q) mod p,
+            S = m_q + q·h, verification S^e mod N == m mod N with S read back
+            from the output slot, release.
 ==========  ===================================================================
 
-Setup per context computes N' with NINV, Ñ with PRODNT (whose check of the low
-two words also checks N'), and R mod N and R^2 mod N from 2^(bitlen-1) by DBL
-steps, NORM and a chain of MM squarings. The sequence of operations depends
-only on the public lengths: every window multiplies, even by table[0], and the
-shorter of dp and dq is padded to the longer's window count. Exponent words are
-read twice into separate registers that feed the two window decoders.
+The program of each job is a table of steps in ``lkb_seq_ucode``. A step is
+either an operation template (opcode, context, chain, operands and lengths by
+code) or a control step (call, return, window start, end of program).
+``lkb_seq_desc`` turns a template into a descriptor, and ``lkb_seq_len`` holds
+the lengths and the expected operation count.
 
-The R^2 slots (58, 60 and 62) hold R^2·2^(-32) mod N of their context, which
-brings an s-word value into Montgomery form with one MM. The entry-0 slots of
-the window tables (16 and 32) hold the constant 1, and table entry 0 is read
-from the context's R slot. The SEQ alarm's detail field gives the reason in
-bits 15:12 (1 counter, 2 length copy, 3 window decode, 4 state code, 5
-operation count, 6 checkpoint parity, 7 commit chain) and the program step in
-bits 6:0.
+Setup
+~~~~~
 
-Release: the result is written into the job's output slot first. For RSA_CRT
-the verification reads S back from that slot. lkb_seq opens the slot
+Setup of a context computes N' with NINV, Ñ with PRODNT (whose check of the
+low two words also checks N'), and R mod N and R^2 mod N from 2^(bitlen-1) by
+DBL steps, NORM and a chain of MM squarings. A prime context also gets the
+constant KL = 2^(32(s+s_p)+160) mod p, which brings the s-word message into the
+Montgomery domain of p with one long-A MM.
+
+For RSA_CRT the N context does not repeat the doublings, which cost about
+s+83 DBL steps of s+11 cycles each. Its R^2 slot must hold
+2^(64s+160) mod N. In the p context one MM of KL with itself gives
+2^(64s+32s_p+224) mod p, and one more MM with A = 2^32 removes
+2^(32s_p+64), so two MMs per prime give the value mod p and mod q, exactly and
+for any s and s_p. The two primes run as pairs, and Garner joins the results:
+
+.. code-block:: text
+
+    x_p = CANON_p(MM_p(2^32, MM_p(KL_p, KL_p)))      likewise x_q
+    h   = MM_p(qinv·R_p, MSUB_p(x_p, CANON_p(x_q)))  canonical, then
+    K   = x_q + q·h                                 (PROD, ADD), below N
+
+R mod N then follows from K with POW2 and one MM, as in every setup. qinv·R_p
+is formed once here and used again by the Garner step of the signature. At
+s = 64 this replaces about 150 DBL steps and five 2,048-bit squarings with four
+1,024-bit MMs in pairs, two 1,024-bit MMs and a few vector operations.
+
+The sequence of operations depends only on the public lengths: every window
+multiplies, even by table[0], and the shorter of dp and dq is padded to the
+longer's window count.
+
+Issue
+~~~~~
+
+``lkb_seq_step`` holds the program counter, the return address, the loop
+counters, the working-slot choice and the window position, and it runs ahead
+of the datapath. When an operation issues, the control of its step is applied
+at once (loop counts, jumps, the working slot it writes), the control steps
+after it are walked, and the next descriptor is built while the operation is
+in flight. lkb_seq then issues the next operation in the first cycle after the
+commit of its predecessor in which the datapath is ready, so the gap is one
+cycle, and never more than the two that the budget allows.
+
+An MM may also join an MM of the other chain that is in flight, in either
+order, when ``arr_ready`` allows it and the one in flight writes neither of its
+sources. In the lockstep exponentiation this lets the p chain's next MM start
+as soon as its own previous MM commits, while the q chain's MM is still
+running. Vector operations and PROD issue only with nothing in flight.
+
+Exponent rows
+~~~~~~~~~~~~~
+
+A window decoder (``lkb_seq_win``) takes its 4-bit digit from a 64-bit row of
+the exponent. There are two decoders, each with its own copy of the rows, read
+separately over SEQ_E, and each indexed by its own window counter. The rows
+are read by ``lkb_seq_exp`` in the background: the first row when the window
+loop starts, and each further row as the loop crosses into it, while the
+squarings of the new window run. A read goes out only while no operation that
+reads or writes HB is in flight. A window multiplication waits until its row
+is in, which in a fault-free job it always is, so no cycle is spent on reads.
+The row of e for the verification is read at the start of RSA_CRT.
+
+Rollback
+~~~~~~~~
+
+The step state at the issue of the oldest operation in flight is saved with
+parity, and that of the second one while two are in flight. When the oldest
+commits the second becomes the oldest, and when none is left the state ahead
+of the datapath is all committed and becomes the restart point. On
+``op_retry`` lkb_seq restores this state, drops the operations in flight and
+issues again from the oldest. With a window active it first reads the current
+rows again in line.
+
+Release
+~~~~~~~
+
+The result is written into the job's output slot first. For RSA_CRT the
+verification reads S back from that slot. lkb_seq opens the slot
 (``slot_open``) only after the compare succeeds and its count of committed
 operations equals the count that the lengths give. Every other ending clears
 the output slot with the slot-clear writer before the completion is pushed.
@@ -483,11 +860,66 @@ working slot with CMP. Both streams are tag-checked, and a mismatch ends the
 job like a verification mismatch. So every job reads its output slot back
 before the slot opens.
 
-Protection: the loop counters, the job lengths and the window decode are
-duplicated and compared every cycle; state codes are at Hamming distance 3 or
-more; the operation count is checked before release; the state is saved with
-parity at every commit so that a sequencer alarm (``SEQ``, naming the step) can
-roll it back.
+A failed compare is final. lkb_fmgr aborts on VERIFY, but lkb_seq does not
+rely on it: a retry that arrives after a failed compare ends the job with
+status VERIFY and a cleared slot instead of rolling back, because the
+rollback would land after the failed compare and the program could still
+reach its release. An abort that arrives together with a retry wins.
+
+The R^2 slots (58, 60 and 62) hold R^2·2^(-32) mod N of their context, which
+brings an s-word value into Montgomery form with one MM. The entry-0 slots of
+the window tables (16 and 32) hold the constant 1, and table entry 0 is read
+from the context's R slot.
+
+Protection
+~~~~~~~~~~
+
+Job state that is written once per job is held under SECDED in
+``lkb_seq_hold`` words: the tag, key slot, I/O slot and job opcode, the four
+bit lengths, the word and window counts, the doubling counts, the validity
+and the expected operation count. The count of committed operations is held
+the same way and re-encoded at every commit. A single flipped bit is corrected
+on read and the corrected word is written back in the next cycle, so the job
+goes on unchanged. Two flipped bits in one word raise a SEQ alarm in every
+cycle, so the retries fail and the job ends with a fault status.
+
+The step state is checked by copies in other encodings, kept in their own
+instances so that synthesis cannot merge them:
+
+==========================  ======================================================
+Copy                        Check
+==========================  ======================================================
+``lkb_seq_twin``            Program counter, doubling, table and window counters
+                            held inverted and counted the other way, with their own
+                            microcode port addressed by the inverted counter. Both
+                            counters and both microcode words are compared every
+                            cycle.
+``u_win_a``, ``u_win_b``    Two window decoders with their own rows and counters,
+                            compared while a window is active and its rows are in.
+``inflight_b_reg``          The count of operations in flight, held inverted.
+``state_reg``               State codes at Hamming distance 3 or more, kept as
+                            written (``fsm_encoding`` none).
+==========================  ======================================================
+
+The working-slot choice, the subroutine context and the window mode are not
+duplicated. A flip there names a wrong slot or context, which the slot tags
+and residue checks catch, and the rollback restores them from the checkpoint.
+
+The SEQ alarm's detail field gives the reason in bits 15:12 and the program
+step in bits 6:0:
+
+======  ===============================================================
+Reason  Cause
+======  ===============================================================
+1       Counter copies differ, or the count of operations in flight
+2       Two flipped bits in a held word (lengths, identity, operation count)
+3       Window decoders differ
+4       Invalid state code
+5       Operation count at the end of the program
+6       Checkpoint parity on a rollback
+7       Commit chain differs from the oldest operation in flight
+8       Microcode words differ
+======  ===============================================================
 
 Fault manager (lkb_fmgr)
 ------------------------

@@ -14,12 +14,71 @@ module lkb_fault_inject (
   wire op_retry = lkb_tb_top.dut.op_retry;
   wire cpl_valid = lkb_tb_top.dut.cpl_valid;
   wire seq_e_valid = lkb_tb_top.dut.rd_valid[`LKB_RD_SEQ_E];
+  wire op_commit = lkb_tb_top.dut.op_commit;
+  wire commit_chain = lkb_tb_top.dut.commit_chain;
+  wire op_abort = lkb_tb_top.dut.op_abort;
+  wire dp_flush = lkb_tb_top.dut.dp_flush;
+  wire wr_req = lkb_tb_top.dut.wr_req;
+  wire fadd_done = lkb_tb_top.dut.fadd_done;
+  wire fix_on = |lkb_tb_top.dut.u_mmarray.sc_fix_on;
 
-  // Issue trace of the running job, and completions
+  // Operations issued and not yet committed, per chain (1 for a multiplication)
+  bit pending_mm[2][$];
+
+  function automatic int mm_in_flight();
+    int count = 0;
+    for (int chain = 0; chain < 2; chain++)
+    foreach (pending_mm[chain][i]) count += pending_mm[chain][i];
+    return count;
+  endfunction
+
+  // Issue trace of the running job with its timing, and completions
   always @(posedge clk) begin
-    if (tags_clear) lkb_fault_ctl::trace.delete();
-    if (op_issue) lkb_fault_ctl::trace.push_back(op_desc);
+    if (tags_clear) begin
+      lkb_fault_ctl::trace.delete();
+      lkb_fault_ctl::issue_cycle.delete();
+      lkb_fault_ctl::commit_cycle.delete();
+      lkb_fault_ctl::commit_chain.delete();
+      lkb_fault_ctl::mm_overlap = 0;
+      lkb_fault_ctl::mm_inflight_max = 0;
+    end
+    if (tags_clear || dp_flush || op_abort) begin
+      pending_mm[0].delete();
+      pending_mm[1].delete();
+    end
+    if (op_commit) begin
+      lkb_fault_ctl::commit_cycle.push_back(lkb_tb_top.ctl.cycle);
+      lkb_fault_ctl::commit_chain.push_back(commit_chain);
+      if (pending_mm[commit_chain].size() != 0) void'(pending_mm[commit_chain].pop_front());
+    end
+    if (op_issue) begin
+      bit is_mm = op_desc[`LKB_OP_CODE] == `LKB_OP_MM;
+      lkb_fault_ctl::trace.push_back(op_desc);
+      lkb_fault_ctl::issue_cycle.push_back(lkb_tb_top.ctl.cycle);
+      if (is_mm && mm_in_flight() != 0) lkb_fault_ctl::mm_overlap++;
+      pending_mm[op_desc[`LKB_OP_CHAIN]].push_back(is_mm);
+      if (mm_in_flight() > lkb_fault_ctl::mm_inflight_max)
+        lkb_fault_ctl::mm_inflight_max = mm_in_flight();
+    end
     if (cpl_valid) lkb_fault_ctl::completions++;
+  end
+
+  // One issue with its len_b field forced, seen by every unit that snoops the issue
+  logic [`LKB_OP_W-1:0] forced_desc;
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (!lkb_fault_ctl::force_len_b || lkb_fault_ctl::len_b_forced || !op_issue) continue;
+      if (lkb_fault_ctl::trace.size() != lkb_fault_ctl::at_issue) continue;
+      forced_desc = op_desc;
+      forced_desc[`LKB_OP_LEN_B] = lkb_fault_ctl::len_b_value;
+      force lkb_tb_top.dut.op_desc = forced_desc;
+      lkb_fault_ctl::len_b_forced = 1;
+      lkb_fault_ctl::fired_cycle = lkb_tb_top.ctl.cycle;
+      lkb_fault_ctl::fired = 1;
+      @(negedge clk);
+      release lkb_tb_top.dut.op_desc;
+    end
   end
 
   // Whether a flip of this target can still change something now
@@ -33,14 +92,28 @@ module lkb_fault_inject (
           default: return lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.link_valid_reg;
         endcase
       end
-      FI_FIX_WORD: return lkb_tb_top.dut.u_mmarray.fix_on_reg;
+      FI_FIX_WORD: return |lkb_tb_top.dut.u_mmarray.sc_fix_on;
       FI_ARR_ITER:
-      return lkb_tb_top.dut.u_mmarray.run &&
-          !lkb_tb_top.dut.u_mmarray.iter_reg[0] &&
-          lkb_tb_top.dut.u_mmarray.iter_reg + 8'd1 < lkb_tb_top.dut.u_mmarray.iters_reg;
+      return lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.run &&
+          !lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iter_reg[0] &&
+          lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iter_reg + 8'd1 < lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iters_reg;
       FI_BANK_WE: return writing_bank() >= 0 && bank_write(writing_bank()) [target.index];
       FI_BANK_ROW: return writing_bank() >= 0;
-      FI_FADD_DST, FI_FADD_PEND_DST: return lkb_tb_top.dut.wr_req;
+      FI_BANK_DATA:
+      return wr_req && (lkb_fault_ctl::bank_filter < 0 ||
+                        int'(lkb_tb_top.dut.wr_bank) == lkb_fault_ctl::bank_filter) &&
+          lkb_tb_top.dut.wr_side[target.index/`LKB_WORD_W];
+      FI_FADD_DST, FI_FADD_PEND_DST, FI_FADD_WDATA: return wr_req;
+      FI_FADD_FLAG_EQ: return fadd_done;
+      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.pass_reg;
+      FI_PE_FIX_PREV: begin
+        case (target.pe)
+          0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_on;
+          1: return lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_on;
+          2: return lkb_tb_top.dut.u_mmarray.g_pe[2].u_pe.fix_on;
+          default: return lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_on;
+        endcase
+      end
       default: return 1;
     endcase
   endfunction
@@ -74,15 +147,35 @@ module lkb_fault_inject (
         endcase
       end
       FI_FIX_WORD: return lkb_tb_top.dut.u_mmarray.fix_word_reg[b];
-      FI_ARR_ITER: return lkb_tb_top.dut.u_mmarray.iter_reg[b];
+      FI_ARR_ITER: return lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iter_reg[b];
       FI_FADD_CARRY: return lkb_tb_top.dut.u_fadd.u_lane_main.carry_reg;
       FI_FADD_A_ROW: return lkb_tb_top.dut.u_fadd.a_row_reg[b];
       FI_FADD_DST: return lkb_tb_top.dut.u_fadd.dst_reg[b];
       FI_FADD_PEND_DST: return lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b];
-      FI_SEQ_EA: return lkb_tb_top.dut.u_seq.ea_reg[target.pe][b];
-      FI_SEQ_TAB: return lkb_tb_top.dut.u_seq.tab_reg[b];
-      FI_SEQ_LEN: return lkb_tb_top.dut.u_seq.u_len.s_reg[b];
+      FI_SEQ_EA: return lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b];
+      FI_SEQ_TAB: return lkb_tb_top.dut.u_seq.u_step.tab_reg[b];
+      FI_SEQ_LEN: begin
+        case (target.pe)
+          0: return lkb_tb_top.dut.u_seq.u_len.u_hold_words.code_reg[19+b];
+          1: return lkb_tb_top.dut.u_seq.u_len.u_hold_words.code_reg[32+b];
+          2: return lkb_tb_top.dut.u_seq.u_len.u_hold_words.code_reg[b];
+          default: return lkb_tb_top.dut.u_seq.u_len.u_hold_words.code_reg[11+b];
+        endcase
+      end
       FI_TAG_CODE: return lkb_tb_top.dut.u_resid.u_tags.code_reg[b];
+      FI_TAG_VALID: return lkb_tb_top.dut.u_resid.u_tags.valid_reg[b];
+      FI_FADD_WDATA: return lkb_tb_top.dut.u_fadd.u_out.wr_data_reg[b];
+      FI_FADD_FLAG_EQ: return lkb_tb_top.dut.u_fadd.flag_eq_reg;
+      FI_FADD_OPC: return lkb_tb_top.dut.u_fadd.opc_reg[b];
+      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.ge_reg;
+      FI_PE_FIX_PREV: begin
+        case (target.pe)
+          0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_reg[b];
+          1: return lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_prev_reg[b];
+          2: return lkb_tb_top.dut.u_mmarray.g_pe[2].u_pe.fix_prev_reg[b];
+          default: return lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_prev_reg[b];
+        endcase
+      end
       FI_BANK_WE: return writing_bank() >= 0 && bank_write(writing_bank()) [b];
       FI_BANK_ROW: return writing_bank() >= 0 && bank_row(writing_bank()) [b];
       default: return 0;
@@ -120,18 +213,61 @@ module lkb_fault_inject (
       end
       FI_FIX_WORD: lkb_tb_top.dut.u_mmarray.fix_word_reg[b] <= value;
       FI_ARR_ITER: begin
-        lkb_tb_top.dut.u_mmarray.iter_reg[b] <= value;
+        lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iter_reg[b] <= value;
       end
       FI_FADD_CARRY: lkb_tb_top.dut.u_fadd.u_lane_main.carry_reg <= value;
       FI_FADD_A_ROW: lkb_tb_top.dut.u_fadd.a_row_reg[b] <= value;
       FI_FADD_DST: lkb_tb_top.dut.u_fadd.dst_reg[b] <= value;
       FI_FADD_PEND_DST: lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b] <= value;
-      FI_SEQ_EA: lkb_tb_top.dut.u_seq.ea_reg[target.pe][b] <= value;
-      FI_SEQ_TAB: lkb_tb_top.dut.u_seq.tab_reg[b] <= value;
-      FI_SEQ_LEN: lkb_tb_top.dut.u_seq.u_len.s_reg[b] <= value;
+      FI_SEQ_EA: lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b] <= value;
+      FI_SEQ_TAB: lkb_tb_top.dut.u_seq.u_step.tab_reg[b] <= value;
+      FI_SEQ_LEN: begin
+        case (target.pe)
+          0: lkb_tb_top.dut.u_seq.u_len.u_hold_words.code_reg[19+b] <= value;
+          1: lkb_tb_top.dut.u_seq.u_len.u_hold_words.code_reg[32+b] <= value;
+          2: lkb_tb_top.dut.u_seq.u_len.u_hold_words.code_reg[b] <= value;
+          default: lkb_tb_top.dut.u_seq.u_len.u_hold_words.code_reg[11+b] <= value;
+        endcase
+      end
       FI_TAG_CODE: lkb_tb_top.dut.u_resid.u_tags.code_reg[b] <= value;
+      FI_TAG_VALID: lkb_tb_top.dut.u_resid.u_tags.valid_reg[b] <= value;
+      FI_FADD_WDATA: lkb_tb_top.dut.u_fadd.u_out.wr_data_reg[b] <= value;
+      FI_FADD_FLAG_EQ: lkb_tb_top.dut.u_fadd.flag_eq_reg <= value;
+      FI_FADD_OPC: lkb_tb_top.dut.u_fadd.opc_reg[b] <= value;
+      FI_FADD_GE: lkb_tb_top.dut.u_fadd.ge_reg <= value;
+      FI_PE_FIX_PREV: poke_fix_prev(target, value);
       FI_BANK_WE, FI_BANK_ROW: poke_bank(target, value);
+      FI_BANK_DATA: poke_bank_data(target);
       default: ;
+    endcase
+  endtask
+
+  // The fix operand of one PE with its parity kept, so that the register
+  // parity check cannot see the fault and only a check of the arithmetic can
+  task automatic poke_fix_prev(lkb_fault_target target, bit value);
+    int b = target.index;
+    if (peek(target) == value) return;
+    case (target.pe)
+      0: begin
+        lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_reg[b] <= value;
+        lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_par_reg <=
+            !lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_par_reg;
+      end
+      1: begin
+        lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_prev_reg[b] <= value;
+        lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_prev_par_reg <=
+            !lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_prev_par_reg;
+      end
+      2: begin
+        lkb_tb_top.dut.u_mmarray.g_pe[2].u_pe.fix_prev_reg[b] <= value;
+        lkb_tb_top.dut.u_mmarray.g_pe[2].u_pe.fix_prev_par_reg <=
+            !lkb_tb_top.dut.u_mmarray.g_pe[2].u_pe.fix_prev_par_reg;
+      end
+      default: begin
+        lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_prev_reg[b] <= value;
+        lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_prev_par_reg <=
+            !lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_prev_par_reg;
+      end
     endcase
   endtask
 
@@ -210,6 +346,20 @@ module lkb_fault_inject (
     endcase
   endtask
 
+  // A data bit of the row being written, flipped at the operand memory's write input for the
+  // one cycle of the request, ahead of the SECDED encoder. Index 0 to 31 is the even word.
+  task automatic poke_bank_data(lkb_fault_target target);
+    bit [`LKB_DWORD_W-1:0] flipped = lkb_tb_top.dut.wr_data;
+    flipped[target.index] = !flipped[target.index];
+    fork
+      begin
+        force lkb_tb_top.dut.u_opmem.write_data = flipped;
+        @(posedge clk);
+        release lkb_tb_top.dut.u_opmem.write_data;
+      end
+    join_none
+  endtask
+
   // Bank contents through the macro models
   function automatic bit [`LKB_CODE_W-1:0] bank_peek(int bank, int word, int row);
     bit [10:0] r = 11'(row);
@@ -268,6 +418,10 @@ module lkb_fault_inject (
     lkb_fault_target first = lkb_fault_ctl::first;
     int seen = 0;
     bit ok;
+    if (lkb_fault_ctl::every_fix) begin
+      run_every_fix(first);
+      return;
+    end
     if (lkb_fault_ctl::at_issue >= 0) begin
       forever begin
         @(posedge clk);
@@ -292,13 +446,14 @@ module lkb_fault_inject (
       lkb_fault_ctl::fired_cycle = lkb_tb_top.ctl.cycle;
       lkb_fault_ctl::fired = 1;
       while (lkb_fault_ctl::armed) begin
-        poke(first, lkb_fault_ctl::stuck_value);
+        if (!lkb_fault_ctl::stuck_when_live || live(first)) poke(first, lkb_fault_ctl::stuck_value);
         if (lkb_fault_ctl::hold_second) poke(lkb_fault_ctl::second, lkb_fault_ctl::second_value);
         @(negedge clk);
       end
       return;
     end
     poke(first, !peek(first));
+    if (lkb_fault_ctl::second_now) poke(lkb_fault_ctl::second, !peek(lkb_fault_ctl::second));
     lkb_fault_ctl::fired_cycle = lkb_tb_top.ctl.cycle;
     lkb_fault_ctl::fired = 1;
     if (lkb_fault_ctl::second_flip) begin
@@ -313,6 +468,23 @@ module lkb_fault_inject (
       end
     end
     lkb_fault_ctl::armed = 0;
+  endtask
+
+  // The same word of every fix pass, for as long as the plan stays armed
+  task automatic run_every_fix(lkb_fault_target target);
+    int cycle_in_pass = -1;
+    while (lkb_fault_ctl::armed) begin
+      @(negedge clk);
+      if (!fix_on) begin
+        cycle_in_pass = -1;
+        continue;
+      end
+      cycle_in_pass++;
+      if (cycle_in_pass != lkb_fault_ctl::fix_offset) continue;
+      poke(target, !peek(target));
+      if (!lkb_fault_ctl::fired) lkb_fault_ctl::fired_cycle = lkb_tb_top.ctl.cycle;
+      lkb_fault_ctl::fired = 1;
+    end
   endtask
 
   initial begin

@@ -308,6 +308,156 @@ task automatic fault_tag();
   if (committed) check_mm(op, a, b, r);
 endtask
 
+// Stored code of a slot tag
+function automatic bit [21:0] tag_code(int slot);
+  return u_resid.u_tags.code_reg[slot*22+:22];
+endfunction
+
+// Flip bits of a stored slot tag by deposit, as a laser hit on the tag store would
+task automatic tag_flip(int slot, bit [21:0] bits);
+  logic [`LKB_NUM_SLOTS*22-1:0] mask = '0;
+  mask[slot*22+:22] = bits;
+  u_resid.u_tags.code_reg <= u_resid.u_tags.code_reg ^ mask;
+  tick();
+endtask
+
+// A single-bit error in a stored tag is corrected on read and written back, so
+// the operation commits with no alarm. A double error must raise RES_TAG.
+task automatic fault_tagfix();
+  int s = MAX_WORDS >= 16 ? 16 : MAX_WORDS;
+  int positions[] = '{3, 0, 1, 5, 2, 10, 4, 21, 8, 17, 16, 12};
+  int slots[3];
+  bit [21:0] stored[3];
+  bit [21:0] seen;
+  lkb_dp_op op;
+  big_t a, b, n;
+  lkb_mm_result r;
+  bit committed;
+  bit tag_seen;
+  bit [`LKB_ALARM_W-1:0] alarm;
+  n = rng.modulus(s);
+  load_ctx(`LKB_CTX_N, n, s);
+  op = mm_op(0, `LKB_CTX_N, s + 1);
+  a  = rng.big(s + 1);
+  b  = rng.big_below(n << 1, s + 1);
+  r  = lkb_dp_ref::mm(a, s + 1, b, n);
+  load_operands(op, a, b);
+  slots = '{op.src_a.slot, op.src_b.slot, `LKB_SLOT_MOD};
+  foreach (slots[i]) stored[i] = tag_code(slots[i]);
+
+  // Single errors in data, check and overall parity bits of A, B and N
+  foreach (positions[i]) begin
+    int k = i % 3;
+    tag_flip(slots[k], 22'(1) << positions[i]);
+    run_op(op, committed);
+    score.check(committed, $sformatf(
+                "fault_tagfix: MM after a flip of bit %0d of the tag of slot %0d did not commit",
+                positions[i],
+                slots[k]
+                ));
+    if (committed) check_mm(op, a, b, r);
+    wait_cycles(4);
+    seen = tag_code(slots[k]);
+    score.check(seen == stored[k], $sformatf(
+                "fault_tagfix: tag of slot %0d reads %06h after the flip of bit %0d, expected %06h",
+                slots[k],
+                seen,
+                positions[i],
+                stored[k]
+                ));
+  end
+
+  // A later read of the written-back tags
+  run_op(op, committed);
+  score.check(committed, "fault_tagfix: MM after the write-backs did not commit");
+  if (committed) check_mm(op, a, b, r);
+  foreach (slots[i])
+    score.check(tag_code(slots[i]) == stored[i], $sformatf(
+                "fault_tagfix: tag of slot %0d changed on a later read", slots[i]));
+
+  // Double error in the tag of B
+  tag_flip(op.src_b.slot, 22'h000024);
+  alarm_mark    = alarms.size();
+  expect_alarms = 1'b1;
+  run_op(op, committed);
+  score.check(!committed, "fault_tagfix: MM with a double error in the tag of B committed");
+  score.check(alarms.size() > alarm_mark, "fault_tagfix: no alarm on a double error");
+  tag_seen = 0;
+  for (int i = alarm_mark; i < alarms.size(); i++) begin
+    alarm = alarms[i].alarm;
+    $display("fault_tagfix: alarm from %s at cycle %0d, %s", alarms[i].unit, alarms[i].cycle,
+             alarm_text(alarm));
+    if (alarm[`LKB_AL_SRC] == `LKB_ASRC_RES_TAG && alarm[`LKB_AL_DETAIL] == 16'(op.src_b.slot))
+      tag_seen = 1;
+  end
+  score.check(tag_seen, $sformatf(
+              "fault_tagfix: no RES_TAG alarm naming slot %0d on a double error", op.src_b.slot));
+  while (!(arr_idle && fadd_idle && resid_idle)) tick();
+  expect_alarms = 1'b0;
+  wait_cycles(4);
+
+  // Writing B again gives it a good tag
+  load_slot(op.src_b.bank, op.src_b.addr, op.src_b.slot, b, op.len_b, op.len_n, op.chain, op.ctx);
+  run_op(op, committed);
+  score.check(committed, "fault_tagfix: MM after B was written again did not commit");
+  if (committed) check_mm(op, a, b, r);
+endtask
+
+// Lengths outside the contract, and a ring with no active PE, must raise ARR_CTL and run nothing.
+// No result word reaches lkb_fadd, so the test flushes after the alarm, as lkb_fmgr would.
+task automatic bad_array_op(lkb_dp_op op, string name);
+  int waited = 0;
+  int words = 0;
+  alarm_mark    = alarms.size();
+  expect_alarms = 1'b1;
+  issue(op);
+  while (alarms.size() == alarm_mark && waited < 500) begin
+    if (res_valid) words++;
+    tick();
+    waited++;
+  end
+  alarm_check_only(op, `LKB_ASRC_ARR_CTL, -1, name);
+  score.check(words == 0, $sformatf("%s: %0d result words before the alarm", name, words));
+  flush_now();
+  wait_cycles(4);
+  expect_alarms = 1'b0;
+endtask
+
+task automatic fault_len();
+  int s = MAX_WORDS >= 8 ? 8 : MAX_WORDS;
+  big_t n = rng.modulus(s);
+  big_t a = rng.big(s + 1);
+  big_t b = rng.big_below(n << 1, s + 1);
+  lkb_mm_result r = lkb_dp_ref::mm(a, s + 1, b, n);
+  lkb_dp_op op;
+  bit committed;
+  load_ctx(`LKB_CTX_N, n, s);
+  op = mm_op(0, `LKB_CTX_N, s + 1);
+  load_operands(op, a, b);
+
+  op.len_b = 0;
+  bad_array_op(op, "fault_len MM len_b = 0");
+  op.len_b = MAX_WORDS + 2;
+  bad_array_op(op, "fault_len MM len_b = MAX_WORDS + 2");
+  op.len_b = s + 1;
+  op.len_a = 0;
+  bad_array_op(op, "fault_len MM len_a = 0");
+  op.len_a = s + 1;
+  op.len_n = MAX_WORDS + 1;
+  bad_array_op(op, "fault_len MM len_n = MAX_WORDS + 1");
+  op.len_n = s;
+
+  // Every PE retired
+  set_retired('1);
+  bad_array_op(op, "fault_len no active PE");
+  set_retired('0);
+
+  // The good operation still runs afterwards
+  run_op(op, committed);
+  score.check(committed, "fault_len: MM after the refused ones did not commit");
+  if (committed) check_mm(op, a, b, r);
+endtask
+
 task automatic run_fault_test(input string name, output bit known);
   known = 1;
   case (name)
@@ -319,6 +469,8 @@ task automatic run_fault_test(input string name, output bit known);
     "fault_ring": fault_ring();
     "fault_prodnt": fault_prodnt();
     "fault_tag": fault_tag();
+    "fault_tagfix": fault_tagfix();
+    "fault_len": fault_len();
     default: known = 0;
   endcase
 endtask
