@@ -152,7 +152,8 @@ class lkb_perf_tests extends lkb_fault_tests;
     run_timed(signing, name);
     if (signing.status == `LKB_STAT_OK) begin
       cycle_target(name, longint'(signing.cycles), limit);
-      report_pairs(name, pair_budget);
+      // The issue trace comes from the fault injector, which only the long runs' flat model has
+      if ($test$plusargs("LONG")) report_pairs(name, pair_budget);
     end else unmeasured(name, signing);
 
     // Same lengths, other values: same count (long runs only)
