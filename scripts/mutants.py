@@ -301,9 +301,15 @@ def run_one(row, args):
 
 
 def selected(args):
+    """Rows named by --ids (spaces or commas) or --units. Naming a row or unit
+    that the table does not hold is an error, so a typo never passes as an
+    empty run."""
     rows = read_table()
     if args.ids:
-        ids = set(args.ids.split())
+        ids = set(args.ids.replace(",", " ").split())
+        missing = ids - {row["id"] for row in rows}
+        if missing:
+            sys.exit("no mutant rows with ids: " + " ".join(sorted(missing)))
         return [row for row in rows if row["id"] in ids]
     units = set(args.units.split())
     return [row for row in rows if row["unit"] in units]
@@ -424,7 +430,10 @@ def main():
     if args.command == "eqy":
         return eqy(args)
     if args.command == "run":
-        for row in selected(args):
+        rows = selected(args)
+        if not rows:
+            sys.exit("no mutant rows for units: " + (args.units or "(none)"))
+        for row in rows:
             print(f"mutant {row['id']}: {run_one(row, args)}")
         return 0
     return report(args)
