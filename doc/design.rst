@@ -673,6 +673,12 @@ The two lanes, the two N' engines and ``lkb_fadd_guard`` are modules of their
 own that synthesis must keep as separate hierarchies, so that no copy is
 merged with the logic that it checks.
 
+The rest of the unit is split into plain submodules that synthesis may flatten.
+``lkb_fadd_read`` issues the row reads of a pass and holds the operand rows
+with their parity, ``lkb_fadd_decode`` turns the opcode and the results of a
+first pass into the setup of the next pass and the lane controls, and
+``lkb_fadd_out`` checks, packs and writes the result words and raises the alarm.
+
 Residues (lkb_resid)
 --------------------
 

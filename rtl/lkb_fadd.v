@@ -53,7 +53,6 @@ module lkb_fadd (
   localparam DW = `LKB_DWORD_W;
   localparam LW = `LKB_LEN_W;
   localparam RW = `LKB_ROW_W;
-  localparam SW = `LKB_SIDE_W;
   localparam OW = `LKB_OPND_W;
   localparam TW = LW + 1;
 
@@ -66,19 +65,6 @@ module lkb_fadd (
   localparam [2:0] ST_NWRITE = 3'd5;
   localparam [2:0] ST_FINISH = 3'd6;
   localparam [2:0] ST_DRAIN = 3'd7;
-
-  // Lane selects
-  localparam [1:0] P_A = 2'd0;
-  localparam [1:0] P_A2 = 2'd1;
-  localparam [1:0] P_SUM = 2'd2;
-  localparam [1:0] P_POW2 = 2'd3;
-  localparam [1:0] Q_ZERO = 2'd0;
-  localparam [1:0] Q_B = 2'd1;
-  localparam [1:0] Q_N = 2'd2;
-  localparam [1:0] Q_CARRY = 2'd3;
-  localparam [1:0] R_ZERO = 2'd0;
-  localparam [1:0] R_N = 2'd1;
-  localparam [1:0] R_C32 = 2'd2;
 
   // Pipeline offsets: a word is processed five cycles after its row request
   // (three of read latency, one to align A with B and N, one hold register).
@@ -95,7 +81,6 @@ module lkb_fadd (
   localparam [`LKB_OPC_W-1:0] OP_CMP = `LKB_OP_CMP;
   localparam [`LKB_OPC_W-1:0] OP_DBL = `LKB_OP_DBL;
   localparam [`LKB_OPC_W-1:0] OP_CANON = `LKB_OP_CANON;
-  localparam [`LKB_OPC_W-1:0] OP_CLEAR = `LKB_OP_CLEAR;
   localparam [`LKB_OPC_W-1:0] OP_NINV = `LKB_OP_NINV;
   localparam [`LKB_OPC_W-1:0] OP_MSUB = `LKB_OP_MSUB;
   localparam [`LKB_OPC_W-1:0] OP_NORM = `LKB_OP_NORM;
@@ -149,14 +134,14 @@ module lkb_fadd (
   reg                   cfg_peek_reg;
   reg                   cfg_write_reg;
   reg                   cfg_final_reg;
-  reg  [        LW-1:0] setup_len_a;
-  reg  [        LW-1:0] setup_len_b;
-  reg  [        LW-1:0] setup_len_n;
-  reg  [        LW-1:0] setup_words;
-  reg  [        LW-1:0] setup_flag_word;
-  reg                   setup_peek;
-  reg                   setup_write;
-  reg                   setup_final;
+  wire [        LW-1:0] setup_len_a;
+  wire [        LW-1:0] setup_len_b;
+  wire [        LW-1:0] setup_len_n;
+  wire [        LW-1:0] setup_words;
+  wire [        LW-1:0] setup_flag_word;
+  wire                  setup_peek;
+  wire                  setup_write;
+  wire                  setup_final;
   wire                  cfg_load = (state_reg == ST_SETUP);
   wire [        LW-1:0] cfg_len_a_next = cfg_load ? setup_len_a : cfg_len_a_reg;
   wire [        LW-1:0] cfg_len_b_next = cfg_load ? setup_len_b : cfg_len_b_reg;
@@ -189,16 +174,6 @@ module lkb_fadd (
   reg  [         W-1:0] ninv_hi_reg;
   reg  [         W-1:0] ninv_hi_next;
 
-  // Operand rows with a parity bit per word
-  reg  [        DW-1:0] a_hold_reg;
-  reg  [           1:0] a_hold_par_reg;
-  reg  [        DW-1:0] a_row_reg;
-  reg  [           1:0] a_row_par_reg;
-  reg  [        DW-1:0] b_row_reg;
-  reg  [           1:0] b_row_par_reg;
-  reg  [        DW-1:0] n_row_reg;
-  reg  [           1:0] n_row_par_reg;
-
   // Pending array results, one per chain
   reg  [           1:0] pend_valid_reg;
   reg  [           1:0] pend_valid_next;
@@ -211,9 +186,7 @@ module lkb_fadd (
   reg  [        LW-1:0] arr_word_reg;
   reg  [        LW-1:0] arr_word_next;
 
-  wire [        DW-1:0] rd_data_a = rd_data[0*DW+:DW];
   wire [        DW-1:0] rd_data_b = rd_data[1*DW+:DW];
-  wire [        DW-1:0] rd_data_n = rd_data[2*DW+:DW];
 
   // Row of an operand's first word. Slots start on even words, so bit 0 of the
   // address is always zero and is dropped here.
@@ -228,57 +201,6 @@ module lkb_fadd (
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Setup of a pass
-  function automatic [LW-1:0] max_len;
-    input [LW-1:0] x;
-    input [LW-1:0] y;
-    begin
-      max_len = (x > y) ? x : y;
-    end
-  endfunction
-
-  always @(*) begin
-    setup_len_a = len_a_reg;
-    setup_len_b = {LW{1'b0}};
-    setup_len_n = {LW{1'b0}};
-    setup_peek  = 1'b0;
-    setup_write = 1'b1;
-    setup_final = 1'b1;
-    case (opc_reg)
-      OP_ADD, OP_SUB: setup_len_b = len_b_reg;
-      OP_CMP: begin
-        setup_len_b = len_b_reg;
-        setup_write = 1'b0;
-      end
-      OP_DBL, OP_NORM: begin
-        setup_len_n = len_n_reg;
-        setup_peek  = 1'b1;
-      end
-      OP_CANON: begin
-        setup_len_n = len_n_reg;
-        setup_write = pass_reg;
-        setup_final = pass_reg;
-      end
-      OP_MSUB: begin
-        setup_len_b = len_b_reg;
-        setup_len_n = pass_reg ? len_n_reg : {LW{1'b0}};
-        setup_write = pass_reg;
-        setup_final = pass_reg;
-      end
-      OP_CLEAR, OP_POW2: setup_len_a = {LW{1'b0}};
-      OP_NINV: begin
-        setup_write = 1'b0;
-        setup_final = 1'b0;
-      end
-      default: ;
-    endcase
-    setup_words = max_len(max_len(setup_len_a, setup_len_b),
-                          max_len(setup_len_n, setup_write ? len_d_reg : {LW{1'b0}}));
-    if ((opc_reg == OP_ADD) || (opc_reg == OP_SUB)) setup_flag_word = len_d_reg - 1'b1;
-    else setup_flag_word = setup_words - 1'b1;
-  end
-
-  // Word position in the pass
   // Word position in the pass, registered a cycle ahead to keep the lane path
   // short
   reg  [LW-1:0] vec_word;
@@ -290,88 +212,40 @@ module lkb_fadd (
 
   assign vec_mode = (state_reg == ST_RUN);
 
-  // Read requests: A rows on phase 0, B and N rows on phase 1
-  wire [         LW-1:0] row_index = t_reg[LW:1];
-  wire [         LW-1:0] rows_a = (cfg_len_a_reg + 1'b1) >> 1;
-  wire [         LW-1:0] rows_b = (cfg_len_b_reg + 1'b1) >> 1;
-  wire [         LW-1:0] rows_n = (cfg_len_n_reg + 1'b1) >> 1;
-  wire                   req_a;
-  wire                   req_b;
-  wire                   req_n;
-  wire                   req_peek;
-  wire [`LKB_SLOT_W-1:0] n_slot;
-
-  assign req_a = vec_mode && !t_reg[0] && (row_index < rows_a);
-  assign req_b = vec_mode && t_reg[0] && (row_index < rows_b);
-  assign req_n = vec_mode && t_reg[0] && (row_index < rows_n);
-  assign req_peek = vec_mode && cfg_peek_reg && (t_reg == 9'd1);
-  assign n_slot = `LKB_SLOT_MOD + ({4'd0, ctx_reg} << 1) + {4'd0, ctx_reg};
-
-  function automatic [SW-1:0] read_side;
-    input chain;
-    input [`LKB_SLOT_W-1:0] slot;
-    input [LW-1:0] row;
-    input [LW-1:0] len;
-    reg last;
-    begin
-      last = (row == ((len - 1'b1) >> 1));
-      read_side = {chain, slot, row == {LW{1'b0}}, last, last && len[0] ? 2'b01 : 2'b11};
-    end
-  endfunction
-
   wire [LW-1:0] len_a_last = len_a_reg - 1'b1;
 
-  assign rd_req = {req_n, req_b || req_peek, req_a};
-  assign rd_bank = {
-    `LKB_BANK_MD,
-    req_peek ? src_a_reg[`LKB_OPND_BANK] : src_b_reg[`LKB_OPND_BANK],
-    src_a_reg[`LKB_OPND_BANK]
-  };
-  wire [RW-1:0] row_a = row_of(src_a_reg);
-  wire [RW-1:0] row_b = row_of(src_b_reg);
-  wire [RW-1:0] row_n = {ctx_reg, 9'd0};
-  wire [RW-1:0] row_offset = {{(RW - LW) {1'b0}}, row_index};
-  wire [RW-1:0] peek_offset = {{(RW - LW + 1) {1'b0}}, len_a_last[LW-1:1]};
+  // Operand reads
+  wire [DW-1:0] a_row;
+  wire [DW-1:0] b_row;
+  wire [DW-1:0] n_row;
+  wire          par_error_vec;
 
-  assign rd_row = {
-    row_n + row_offset, req_peek ? row_a + peek_offset : row_b + row_offset, row_a + row_offset
-  };
-  assign rd_side = {
-    read_side(chain_reg, n_slot, row_index, cfg_len_n_reg),
-    req_peek ? {chain_reg, src_a_reg[`LKB_OPND_SLOT], 4'b0000} : read_side(
-        chain_reg, src_b_reg[`LKB_OPND_SLOT], row_index, cfg_len_b_reg
-    ),
-    read_side(chain_reg, src_a_reg[`LKB_OPND_SLOT], row_index, cfg_len_a_reg)
-  };
-
-  // Operand rows: A is held one extra cycle to line up with B and N
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      a_hold_reg <= {DW{1'b0}};
-      a_hold_par_reg <= 2'b00;
-      a_row_reg <= {DW{1'b0}};
-      a_row_par_reg <= 2'b00;
-      b_row_reg <= {DW{1'b0}};
-      b_row_par_reg <= 2'b00;
-      n_row_reg <= {DW{1'b0}};
-      n_row_par_reg <= 2'b00;
-    end else begin
-      if (rd_valid[0]) begin
-        a_hold_reg <= rd_data_a;
-        a_hold_par_reg <= {^rd_data_a[DW-1:W], ^rd_data_a[W-1:0]};
-      end
-      a_row_reg <= a_hold_reg;
-      a_row_par_reg <= a_hold_par_reg;
-      if (rd_valid[1]) begin
-        b_row_reg <= rd_data_b;
-        b_row_par_reg <= {^rd_data_b[DW-1:W], ^rd_data_b[W-1:0]};
-      end
-      if (rd_valid[2]) begin
-        n_row_reg <= rd_data_n;
-        n_row_par_reg <= {^rd_data_n[DW-1:W], ^rd_data_n[W-1:0]};
-      end
-    end
-  end
+  lkb_fadd_read u_read (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .vec_mode     (vec_mode),
+      .vec_step     (vec_step),
+      .t_reg        (t_reg),
+      .cfg_len_a_reg(cfg_len_a_reg),
+      .cfg_len_b_reg(cfg_len_b_reg),
+      .cfg_len_n_reg(cfg_len_n_reg),
+      .cfg_peek_reg (cfg_peek_reg),
+      .chain_reg    (chain_reg),
+      .ctx_reg      (ctx_reg),
+      .a_top_row    (len_a_last[LW-1:1]),
+      .src_a_reg    (src_a_reg),
+      .src_b_reg    (src_b_reg),
+      .rd_req       (rd_req),
+      .rd_bank      (rd_bank),
+      .rd_row       (rd_row),
+      .rd_side      (rd_side),
+      .rd_valid     (rd_valid),
+      .rd_data      (rd_data),
+      .a_row_reg    (a_row),
+      .b_row_reg    (b_row),
+      .n_row_reg    (n_row),
+      .par_error    (par_error_vec)
+  );
 
   // Operand words, zero or sign extended past their own length
   wire                   sign_ext = (opc_reg == OP_DBL) || (opc_reg == OP_NORM);
@@ -383,62 +257,11 @@ module lkb_fadd (
   assign pow2_word = (vec_word == {1'b0, pow2_exp[`LKB_ADDR_W-1:5]}) ?
                      ({{(W - 1) {1'b0}}, 1'b1} << pow2_exp[4:0]) : {W{1'b0}};
 
-  // Held rows must still match the parity taken when they arrived
-  wire par_error_vec;
-
-  assign par_error_vec = vec_step && (
-      (^a_row_reg[W-1:0] != a_row_par_reg[0]) || (^a_row_reg[DW-1:W] != a_row_par_reg[1]) ||
-      (^b_row_reg[W-1:0] != b_row_par_reg[0]) || (^b_row_reg[DW-1:W] != b_row_par_reg[1]) ||
-      (^n_row_reg[W-1:0] != n_row_par_reg[0]) || (^n_row_reg[DW-1:W] != n_row_par_reg[1]));
-
   // The sign taken from the top word ahead of the pass must match the stream
   wire sign_error_vec;
 
   assign sign_error_vec = vec_step && sign_ext && (len_a_reg != {LW{1'b0}}) &&
                           (vec_word == len_a_last) && (a_word[W-1] != sign_reg);
-
-  // Lane control
-  reg [1:0] vec_p_sel;
-  reg [1:0] vec_q_sel;
-  reg       vec_q_inv;
-  reg [1:0] vec_r_sel;
-  reg       vec_cin;
-
-  always @(*) begin
-    vec_p_sel = P_A;
-    vec_q_sel = Q_ZERO;
-    vec_q_inv = 1'b0;
-    vec_r_sel = R_ZERO;
-    vec_cin   = 1'b0;
-    case (opc_reg)
-      OP_ADD:  vec_q_sel = Q_B;
-      OP_SUB, OP_CMP: begin
-        vec_q_sel = Q_B;
-        vec_q_inv = 1'b1;
-        vec_cin   = 1'b1;
-      end
-      OP_DBL: begin
-        vec_p_sel = P_A2;
-        vec_q_sel = Q_N;
-        vec_q_inv = ~sign_reg;
-        vec_cin   = ~sign_reg;
-      end
-      OP_NORM: vec_q_sel = sign_reg ? Q_N : Q_ZERO;
-      OP_CANON: begin
-        vec_q_sel = (!pass_reg || ge_reg) ? Q_N : Q_ZERO;
-        vec_q_inv = !pass_reg || ge_reg;
-        vec_cin   = !pass_reg || ge_reg;
-      end
-      OP_MSUB: begin
-        vec_q_sel = Q_B;
-        vec_q_inv = 1'b1;
-        vec_cin   = 1'b1;
-        vec_r_sel = (pass_reg && borrow_reg) ? R_N : R_ZERO;
-      end
-      OP_POW2: vec_p_sel = P_POW2;
-      default: ;
-    endcase
-  end
 
   // Array stream
   wire                  arr_step;
@@ -453,11 +276,11 @@ module lkb_fadd (
   // Lanes
   wire         lane_step = vec_step || arr_step;
   wire         lane_first = vec_mode ? (vec_word == {LW{1'b0}}) : res_first;
-  wire [  1:0] lane_p_sel = vec_mode ? vec_p_sel : P_SUM;
-  wire [  1:0] lane_q_sel = vec_mode ? vec_q_sel : Q_CARRY;
-  wire         lane_q_inv = vec_mode ? vec_q_inv : 1'b0;
-  wire [  1:0] lane_r_sel = vec_mode ? vec_r_sel : R_C32;
-  wire         lane_cin = vec_mode ? vec_cin : arr_nt;
+  wire [  1:0] lane_p_sel;
+  wire [  1:0] lane_q_sel;
+  wire         lane_q_inv;
+  wire [  1:0] lane_r_sel;
+  wire         lane_cin;
   wire [W-1:0] sum_main;
   wire [  W:0] carries_main;
   wire         y_top_main;
@@ -467,14 +290,42 @@ module lkb_fadd (
   wire         y_top_check;
   wire         parity_check;
 
+  // Pass setup and lane controls
+  lkb_fadd_decode u_decode (
+      .opc_reg        (opc_reg),
+      .pass_reg       (pass_reg),
+      .sign_reg       (sign_reg),
+      .ge_reg         (ge_reg),
+      .borrow_reg     (borrow_reg),
+      .len_a_reg      (len_a_reg),
+      .len_b_reg      (len_b_reg),
+      .len_n_reg      (len_n_reg),
+      .len_d_reg      (len_d_reg),
+      .setup_len_a    (setup_len_a),
+      .setup_len_b    (setup_len_b),
+      .setup_len_n    (setup_len_n),
+      .setup_words    (setup_words),
+      .setup_flag_word(setup_flag_word),
+      .setup_peek     (setup_peek),
+      .setup_write    (setup_write),
+      .setup_final    (setup_final),
+      .vec_mode       (vec_mode),
+      .arr_nt         (arr_nt),
+      .lane_p_sel     (lane_p_sel),
+      .lane_q_sel     (lane_q_sel),
+      .lane_q_inv     (lane_q_inv),
+      .lane_r_sel     (lane_r_sel),
+      .lane_cin       (lane_cin)
+  );
+
   lkb_fadd_lane u_lane_main (
       .clk        (clk),
       .rst_n      (rst_n),
       .step       (lane_step),
       .first      (lane_first),
-      .a_row      (a_row_reg),
-      .b_row      (b_row_reg),
-      .n_row      (n_row_reg),
+      .a_row      (a_row),
+      .b_row      (b_row),
+      .n_row      (n_row),
       .word_odd   (vec_word[0]),
       .a_valid    (a_in),
       .b_valid    (b_in),
@@ -499,9 +350,9 @@ module lkb_fadd (
       .rst_n      (rst_n),
       .step       (lane_step),
       .first      (lane_first),
-      .a_row      (a_row_reg),
-      .b_row      (b_row_reg),
-      .n_row      (n_row_reg),
+      .a_row      (a_row),
+      .b_row      (b_row),
+      .n_row      (n_row),
       .word_odd   (vec_word[0]),
       .a_valid    (a_in),
       .b_valid    (b_in),

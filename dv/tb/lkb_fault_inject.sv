@@ -149,7 +149,7 @@ module lkb_fault_inject (
       FI_FIX_WORD: return lkb_tb_top.dut.u_mmarray.fix_word_reg[b];
       FI_ARR_ITER: return lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iter_reg[b];
       FI_FADD_CARRY: return lkb_tb_top.dut.u_fadd.u_lane_main.carry_reg;
-      FI_FADD_A_ROW: return lkb_tb_top.dut.u_fadd.a_row_reg[b];
+      FI_FADD_A_ROW: return lkb_tb_top.dut.u_fadd.u_read.a_row_reg[b];
       FI_FADD_DST: return lkb_tb_top.dut.u_fadd.dst_reg[b];
       FI_FADD_PEND_DST: return lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b];
       FI_SEQ_EA: return lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b];
@@ -216,7 +216,7 @@ module lkb_fault_inject (
         lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iter_reg[b] <= value;
       end
       FI_FADD_CARRY: lkb_tb_top.dut.u_fadd.u_lane_main.carry_reg <= value;
-      FI_FADD_A_ROW: lkb_tb_top.dut.u_fadd.a_row_reg[b] <= value;
+      FI_FADD_A_ROW: lkb_tb_top.dut.u_fadd.u_read.a_row_reg[b] <= value;
       FI_FADD_DST: lkb_tb_top.dut.u_fadd.dst_reg[b] <= value;
       FI_FADD_PEND_DST: lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b] <= value;
       FI_SEQ_EA: lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b] <= value;
