@@ -263,3 +263,13 @@ came with a failing case, and each fix has its test.
        the other lengths.
      - ``mmarray_smoke``; ``test-datapath`` ``fault_len``; ``test-top-fault``
        ``mm_lenb``.
+   * - L10
+     - A retry after a failed verification rolled lkb_seq back past the
+       failed compare, and the slot could open with the expected operation
+       count. Release relied on lkb_fmgr always aborting on VERIFY.
+     - High
+     - A failed compare is final in lkb_seq: a retry then ends the job with
+       VERIFY and a cleared slot, and an abort wins over a retry in the same
+       cycle.
+     - ``make formal`` ``open_gated`` and ``fail_cleared`` (hold to 40
+       cycles).

@@ -195,8 +195,11 @@ not built yet, or a weakness found by a probe or by reasoning.
 - lkb_seq issues one cycle after a commit; issuing in the commit cycle broke
   value independence of the cycle count.
 - Mutant row 29 survives, and eqy does not prove it equivalent.
-- Release gating is proved only for 40 cycles after reset (the shortest
+- Release gating is checked only for 40 cycles after reset (the shortest
   MONTMUL release) and checker soundness has no proof yet (``make formal``).
+- lkb_fadd.v keeps about 610 lines of logic after its split, slightly over
+  the split point, because the pending array results and the flags that the
+  testbenches and the checker reach stay in it.
 - The netlist check treats a kept module's inputs as live, so a constant
   driven into it from the parent is not seen, and it shows that both copies
   of a pair exist, not that their compare reads them.
@@ -271,10 +274,10 @@ Property           Engine       Depth         Result   Meaning
 ``cq_no_loss``     abc pdr      unbounded     proved   No completion meets a full queue
 ``cq_order``       k-induction  unbounded     proved   The tracked record reads back at CQ_HEAD0 and
                                                        CQ_HEAD1 at its turn, unchanged
-``open_gated``     abc bmc3     40 cycles     fails    ``slot_open`` only after a committed CMP that
+``open_gated``     abc bmc3     40 cycles     holds    ``slot_open`` only after a committed CMP that
                                                        compared equal, with the count of commits equal to
                                                        the expected count from lkb_seq_len
-``fail_cleared``   abc bmc3     40 cycles     fails    A completion other than OK follows a finished slot
+``fail_cleared``   abc bmc3     40 cycles     holds    A completion other than OK follows a finished slot
                                                        clear of this job and no opening
 ``ok_opened``      abc bmc3     40 cycles     holds    A completion with OK follows an opening and no
                                                        clear
@@ -292,25 +295,21 @@ short. Reachability is written as an assertion that is expected to fail,
 because this version of yosys-witness cannot turn abc's counterexample into a
 trace (``aigsmt none``), so a failing lkb_seq property has no trace file.
 
-``open_gated`` fails at step 38. The case: a one-word MONTMUL reaches its
-release compare, lkb_fadd reports ``flag_eq`` low, the CMP commits and
-lkb_seq raises VERIFY and halts. lkb_fmgr then answers with ``op_retry``
-instead of ``op_abort``. We expect the slot to stay closed. What we see is that
-the rollback returns to the last commit, which is the failed CMP itself,
-clears the verification failure, and the program finishes with the expected
-count, so ``slot_open`` rises without a successful compare. Two reruns of the
-same check to 39 cycles pin this down: with ``op_retry`` never asserted the
-property holds, and with ``op_retry`` barred only while the verification
-failure is held it holds too. lkb_fmgr aborts on VERIFY by its policy, so the
-release depends on lkb_fmgr, and on the alarm source that reaches it, being
-right.
-
-``fail_cleared`` fails at step 39, and we have no trace of it yet. By reading
-lkb_seq we suspect the case where ``op_retry`` and ``op_abort`` arrive in the
-same cycle in S_HALT. The abort sets the FAULT or VERIFY status, the rollback
-wins the next state, and the job then runs to its release, opens the slot and
-completes with the abort status. The harness allows both pulses together,
-while lkb_fmgr sends one or the other. This has not been confirmed by a run.
+The first runs of the two release checks failed, and both cases are now
+fixed in lkb_seq. ``open_gated`` failed at step 38: a one-word MONTMUL reached
+its release compare, lkb_fadd reported ``flag_eq`` low, the CMP committed and
+lkb_seq raised VERIFY and halted. When lkb_fmgr then answered with
+``op_retry`` instead of ``op_abort``, the rollback returned to the last
+commit, which was the failed CMP itself, cleared the verification failure,
+and the program finished with the expected count, so ``slot_open`` rose
+without a successful compare. lkb_fmgr aborts on VERIFY by its policy, but
+the release then depended on lkb_fmgr and on the alarm source that reaches
+it. ``fail_cleared`` failed at step 39, and we read the likely case from
+lkb_seq: ``op_retry`` and ``op_abort`` in the same cycle in S_HALT, where the
+abort set the status and the rollback won the next state. lkb_seq now ends a
+job whose compare failed with VERIFY when a retry arrives, and lets an abort
+win over a retry in the same cycle. With that change both checks hold to
+40 cycles.
 
 Planted faults show that the checks can fail. On a copy of lkb_seq that
 asserts ``slot_open`` in S_ISSUE, ``open_gated`` fails at step 8. On a copy of
