@@ -20,7 +20,7 @@ is Verilog-2005 for ASAP7 at 480 MHz.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, file lists `lkb_full.f`, `lkb_reduced.f`, `lkb_formal.f`, bound checkers in `rtl/checkers/`, the SRAM simulation model in `rtl/models/` |
-| `dv/` | Top-level testbench (`dv/tb/`), unit testbenches (`dv/unit/`), generated keys (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
+| `dv/` | Top-level testbench (`dv/tb/`), unit testbenches (`dv/unit/`), SymbiYosys harnesses (`dv/formal/`), generated keys (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
 | `doc/` | `interface.rst` (ports and registers), `design.rst` (units and algorithm), `design_review.rst`, `verification.rst` |
 | `sw/` | `lkb_pka_regs.h`, the register header for software |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
@@ -31,7 +31,7 @@ is Verilog-2005 for ASAP7 at 480 MHz.
 |---|---|---|---|
 | full | 32 | 128 | The product, synthesis, target workloads |
 | reduced | 4 | 16 | Random regression |
-| formal | 2 | 2 | Lint only so far |
+| formal | 2 | 2 | Lint, elaboration and the release-gating checks of `make formal` |
 
 ## Testing
 
