@@ -14,7 +14,8 @@ What CI runs
 
 ``make ci`` runs four targets side by side under ``make -j``, with the two
 full-size models started first because they take longest to build.
-``.ci/run`` installs the packages and then calls it.
+``.ci/run`` installs the packages and then calls it. From a clean clone on
+eight cores it took 6 minutes 59 seconds (44 minutes of CPU time).
 
 ==============  ==============================================================
 Target          What it does
@@ -207,8 +208,6 @@ not built yet, or a weakness found by a probe or by reasoning.
   cannot reach into, so it has no fault injector and the fault tests run in
   the reduced build. The full-size datapath model stays flat for the same
   reason and is the longest build in CI.
-- CI took 850 s on eight cores while other jobs loaded the machine (2,158 s
-  of CPU time); the ten-minute aim has not been shown on an idle machine.
 - Not built yet: line and branch coverage, the kyupy detection-coverage
   measurement, the 2,000-flip recovery campaign with snapshots, the layout
   (``make pnr``) and the gate-level check from X. SymbiYosys proofs cover the
