@@ -307,7 +307,7 @@ SRAM macros have room: 1,122.8 ps on the worst path out of a macro and
 1,825.5 ps on the worst path into one. Synthesis and timing took 16 minutes.
 All 55 rows of the netlist check pass.
 
-An earlier run of this session's RTL, before the pass start was decoded a
+An earlier run of this RTL, before the pass start was decoded a
 cycle ahead, gave -45.7 ps at 5 endpoints (the schedule's cycle compare into
 PE 0). The RTL before that, with a combinational retirement bypass and no
 keep list, gave 2,063,412 cells and -6,505 ps.
