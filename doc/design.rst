@@ -810,6 +810,50 @@ The sequence of operations depends only on the public lengths: every window
 multiplies, even by table[0], and the shorter of dp and dq is padded to the
 longer's window count.
 
+Working slots
+~~~~~~~~~~~~~
+
+Each chain keeps its running value, the accumulator, in one slot of its own
+pair of working slots: slots 0 (W0) and 4 (W1) for chain 0, and slots 8 (W2)
+and 12 (W3) for chain 1. An operation that takes the accumulator and writes
+its chain's pair writes the other slot of the pair, and that slot then holds
+the accumulator. A result therefore never lands on its own source, and a
+retry finds the source in place. An operation that takes the accumulator and
+writes anywhere else (a table entry, K1, R mod N, slot 12 in MODEXP) leaves
+it where it is. While a chain has an accumulator, every read of a slot of its
+pair reads the accumulator. In the step templates the two slots are the
+operand codes ``ACC`` and ``NXT``, and ``lkb_seq_step`` holds the choice of
+each chain (``acc0_reg``, ``acc1_reg``).
+
+The accumulator is placed at the start of each phase:
+
+===============================================  ==============================
+Phase start                                      Accumulator
+===============================================  ==============================
+POW2 of 2^(bitlen-1) in a setup                  Slot 8c of the setup's chain c
+MM into the Montgomery domain of the MODEXP      Slot 0
+base, and of S in the verification
+MM into the Montgomery domain of m mod p and     Slot 4 (chain 0) and slot 12
+m mod q                                          (chain 1)
+Window loop                                      The R slot of the context, so
+                                                 the first squaring writes slot
+                                                 8c
+===============================================  ==============================
+
+For example, MODEXP brings the base into slot 0 and copies it to table entry
+1. The MM for entry 2 then writes slot 4, the one for entry 3 writes slot 0,
+and so on. The window loop starts again from R mod N in slot 57, and its first
+squaring writes slot 0.
+
+Two side results of Garner do not move the accumulator: m_q mod p, which
+chain 1 reduces in context p, and m_p - m_q (the MSUB). Each goes to the other
+slot of its chain's pair, and the next operation reads it there. An MM, DBL or
+NORM that writes a pair slot while its chain has an accumulator always takes
+the accumulator. A vector operation that writes a pair slot without taking the
+accumulator ends the chain's phase, and the program then names fixed slots
+until the next phase start. MONTMUL and the joining of R^2 mod N in RSA_CRT
+work on fixed slots only.
+
 Issue
 ~~~~~
 

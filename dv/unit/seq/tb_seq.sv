@@ -226,6 +226,22 @@ class InFlight;
   bit neg;
 endclass
 
+// Accumulator slot and Garner side result of each chain, -1 where the chain has none
+class WorkSlots;
+  int acc[2];
+  int side[2];
+
+  function void clear();
+    acc  = '{-1, -1};
+    side = '{-1, -1};
+  endfunction
+
+  function void copy_from(WorkSlots other);
+    acc  = other.acc;
+    side = other.side;
+  endfunction
+endclass
+
 // Datapath, memory and fault manager model around one lkb_seq
 class SeqEnv;
   virtual seq_if vif;
@@ -239,11 +255,17 @@ class SeqEnv;
   int kslot_base;
   int io_base;
   int job_s;
+  int job_op;
   bit out_written;
   bit out_read;
   bit out_checked;
   int slot_len[64];
   bit slot_valid[64];
+
+  // Working slots as issued, and as of the last commit for a rollback
+  WorkSlots work_issued;
+  WorkSlots work_committed;
+  int acc_ops;
 
   // Operation in flight
   InFlight q[$];
@@ -299,6 +321,8 @@ class SeqEnv;
   function new(virtual seq_if vif);
     this.vif = vif;
     mem = new();
+    work_issued = new();
+    work_committed = new();
     errors = 0;
     passed = 0;
     failed = 0;
@@ -396,6 +420,81 @@ class SeqEnv;
       end
       if (d.d_bank != `LKB_BANK_HB && d.d_addr % 2 != 0) err("slot on an odd word");
     end
+  endfunction
+
+  // Working slots: each chain's accumulator moves between the two slots of its pair,
+  // and every phase start places it in a fixed slot
+  function int pair_of(int bank, int slot);
+    if (bank > `LKB_BANK_W3) return -1;
+    if (slot == 0 || slot == 4) return 0;
+    if (slot == 8 || slot == 12) return 1;
+    return -1;
+  endfunction
+
+  function void check_pair_read(WorkSlots w, int bank, int slot, string which, bit report);
+    int p = pair_of(bank, slot);
+    if (!report || p < 0 || w.acc[p] < 0) return;
+    if (slot != w.acc[p] && slot != w.side[p])
+      err($sformatf("%s reads slot %0d while the accumulator of chain %0d is in slot %0d",
+                    which, slot, p, w.acc[p]));
+  endfunction
+
+  function void check_working(WorkSlots w, OpDesc d, bit report);
+    int c = d.chain;
+    int p;
+    int want;
+    int r_slot = int'(`LKB_SLOT_RMOD) + 2 * d.ctx;
+    bit takes_acc;
+    bit side;
+    string what = $sformatf("%s of chain %0d", d.name(), c);
+
+    // Reads
+    if (report && (w.acc[0] >= 0 || w.acc[1] >= 0)) acc_ops++;
+    if (d.reads_a()) check_pair_read(w, d.a_bank, d.a_slot, {what, " A"}, report);
+    if (d.reads_b()) check_pair_read(w, d.b_bank, d.b_slot, {what, " B"}, report);
+    if (!d.writes_d()) return;
+    p = pair_of(d.d_bank, d.d_slot);
+    if (p < 0) return;
+
+    // Writes into a pair
+    takes_acc = w.acc[c] >= 0 &&
+        ((d.reads_a() && d.a_bank != `LKB_BANK_HB && d.a_slot == w.acc[c]) ||
+         (d.reads_b() && d.b_bank != `LKB_BANK_HB && d.b_slot == w.acc[c]));
+    side = (d.code == `LKB_OP_MSUB) || ((c == 1) != (d.ctx == 2));
+    want = -1;
+    if (d.code == `LKB_OP_POW2) begin
+      want = 8 * c;
+    end else if (d.code == `LKB_OP_MM && d.a_bank == `LKB_BANK_TB && d.b_bank == `LKB_BANK_TB &&
+                 d.a_slot == r_slot && d.b_slot == r_slot) begin
+      want = 8 * c;
+    end else if (d.code == `LKB_OP_MM && d.a_bank == `LKB_BANK_HB) begin
+      if (job_op == `LKB_JOB_MODEXP || d.a_addr == io_base + 256) want = 0;
+      else want = 8 * c + 4;
+    end else if (takes_acc && p == c) begin
+      if (report && d.d_slot != (w.acc[c] ^ 4))
+        err($sformatf("%s writes slot %0d over its accumulator", what, d.d_slot));
+      if (side) w.side[c] = d.d_slot;
+      else begin
+        w.acc[c]  = d.d_slot;
+        w.side[c] = -1;
+      end
+      return;
+    end else if (w.acc[p] >= 0 && d.code inside {`LKB_OP_MM, `LKB_OP_DBL, `LKB_OP_NORM}) begin
+      if (report)
+        err($sformatf("%s writes slot %0d without reading the accumulator of chain %0d (slot %0d)",
+                      what, d.d_slot, p, w.acc[p]));
+    end
+    if (want < 0) begin
+      // a fixed slot ends the phase of the pair's chain
+      w.acc[p]  = -1;
+      w.side[p] = -1;
+      return;
+    end
+    if (report && d.d_slot != want)
+      err($sformatf("%s starts the accumulator in slot %0d, the phase starts in slot %0d", what,
+                    d.d_slot, want));
+    w.acc[c]  = d.d_slot;
+    w.side[c] = -1;
   endfunction
 
   // Execute one operation on the memory, as the opcode table states
@@ -521,6 +620,7 @@ class SeqEnv;
     kslot_base = kslot * 1024;
     io_base = 2048 + ioslot * 512;
     job_s = s;
+    job_op = c.op;
     mem.write(`LKB_BANK_HB, kslot_base + 0, s, c.n);
     if (c.op == `LKB_JOB_MODEXP)
       mem.write(`LKB_BANK_HB, kslot_base + 256, (c.ebits + 31) / 32, c.e);
@@ -638,9 +738,11 @@ class SeqEnv;
         q.delete();
         retried = 1;
         next_index = committed_index;
+        work_issued.copy_from(work_committed);
       end else begin
         OpDesc cur = f.d;
         void'(q.pop_front());
+        check_working(work_committed, cur, 0);
         if (f.index == sc.corrupt_at && cur.writes_d()) begin
           // a fault that no concurrent check saw: flip one bit of the committed result
           mem.mem[cur.d_bank][cur.d_addr] ^= 32'h0000_0010;
@@ -736,6 +838,7 @@ class SeqEnv;
       last_commit = -1;
       last_issue  = cycle;
       check_rules(d);
+      check_working(work_issued, d, 1);
       flag_lt_v  = 0;
       flag_eq_v  = 0;
       flag_neg_v = 0;
@@ -806,6 +909,7 @@ class SeqEnv;
         alarm_streak++;
         q.delete();
         next_index = committed_index;
+        work_issued.copy_from(work_committed);
         retry_pending = 0;
         // the third failure in a row ends the job, as the fault manager policy does
         if (alarm_streak >= 3) abort_at_cycle = cycle + 20;
@@ -838,6 +942,9 @@ class SeqEnv;
       slot_valid[i] = 0;
       slot_len[i]   = 0;
     end
+    work_issued.clear();
+    work_committed.clear();
+    acc_ops = 0;
     out_written = 0;
     out_read = 0;
     out_checked = 0;
@@ -937,13 +1044,15 @@ class SeqEnv;
       end
     end
     if (sc.expect_no_ops && ops_issued != 0) err("operations issued for an invalid job");
+    if (got_status == `LKB_STAT_OK && c.op != `LKB_JOB_MONTMUL && acc_ops == 0)
+      err("no operation ran with an accumulator in place");
     if (sc.expect_alarm_src != 0 && last_alarm_src != sc.expect_alarm_src)
       err($sformatf("alarm source %0d, expected %0d", last_alarm_src, sc.expect_alarm_src));
     if (mul_cyc_pulses != mm_committed && sc.expect_status != `LKB_STAT_CANCEL)
       err($sformatf("%0d mul_cyc pulses for %0d MM commits", mul_cyc_pulses, mm_committed));
     $display(
-        "job %-22s %-12s status %0d cycles %0d ops %0d (MM %0d, pairs %0d) alarms seq %0d verify %0d %s",
-        c.name, sc.label, got_status, cycle - start, ops_committed, mm_committed, pairs,
+        "job %-22s %-12s status %0d cycles %0d ops %0d (MM %0d, pairs %0d, acc %0d) alarms seq %0d verify %0d %s",
+        c.name, sc.label, got_status, cycle - start, ops_committed, mm_committed, pairs, acc_ops,
         seq_alarms, verify_alarms, (errors == err0) ? "PASS" : "FAIL");
     if (errors == err0) passed++;
     else failed++;
