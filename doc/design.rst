@@ -820,8 +820,8 @@ its chain's pair writes the other slot of the pair, and that slot then holds
 the accumulator. A result therefore never lands on its own source, and a
 retry finds the source in place. An operation that takes the accumulator and
 writes anywhere else (a table entry, K1, R mod N, slot 12 in MODEXP) leaves
-it where it is. While a chain has an accumulator, every read of a slot of its
-pair reads the accumulator. In the step templates the two slots are the
+it where it is. While a chain has an accumulator, a read of a slot of its
+pair reads the accumulator or a side result (below). In the step templates the two slots are the
 operand codes ``ACC`` and ``NXT``, and ``lkb_seq_step`` holds the choice of
 each chain (``acc0_reg``, ``acc1_reg``).
 
@@ -845,14 +845,17 @@ For example, MODEXP brings the base into slot 0 and copies it to table entry
 and so on. The window loop starts again from R mod N in slot 57, and its first
 squaring writes slot 0.
 
-Two side results of Garner do not move the accumulator: m_q mod p, which
-chain 1 reduces in context p, and m_p - m_q (the MSUB). Each goes to the other
-slot of its chain's pair, and the next operation reads it there. An MM, DBL or
-NORM that writes a pair slot while its chain has an accumulator always takes
-the accumulator. A vector operation that writes a pair slot without taking the
-accumulator ends the chain's phase, and the program then names fixed slots
-until the next phase start. MONTMUL and the joining of R^2 mod N in RSA_CRT
-work on fixed slots only.
+Two results of Garner do not move the accumulator: m_q mod p, which chain 1
+reduces in context p, and m_p - m_q (the MSUB). In general an MSUB, and an
+operation in a context that its chain does not own (chain 0 owns N and p,
+chain 1 owns q), write the other slot of the pair as a side result and leave
+the accumulator in place, and the next operations read the side result there.
+An MM, DBL or NORM that writes a pair slot while the pair's chain has an
+accumulator always takes that accumulator. A vector operation that writes a
+pair slot without taking the accumulator ends the phase of the chain that owns
+the pair, and the program then names fixed slots until that chain's next phase
+start. MONTMUL and the joining of R^2 mod N in RSA_CRT work on fixed slots
+only.
 
 Issue
 ~~~~~
