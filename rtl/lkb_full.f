@@ -42,6 +42,7 @@ rtl/lkb_seq_desc.v
 rtl/lkb_seq_exp.v
 rtl/lkb_seq_hold.v
 rtl/lkb_seq_len.v
+rtl/lkb_seq_mirror.v
 rtl/lkb_seq_step.v
 rtl/lkb_seq_twin.v
 rtl/lkb_seq_ucode.v

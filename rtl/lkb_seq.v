@@ -91,6 +91,8 @@ module lkb_seq #(
   localparam [3:0] AR_CKPT = 4'd6;
   localparam [3:0] AR_CHAIN = 4'd7;
   localparam [3:0] AR_UCODE = 4'd8;
+  localparam [3:0] AR_FRAME = 4'd9;
+  localparam [3:0] AR_DESC = 4'd10;
 
   // Output region
   localparam [`LKB_ROW_W-1:0] ROW_OFF_OUT = 11'd128;
@@ -100,7 +102,8 @@ module lkb_seq #(
   localparam LW = `LKB_LEN_W;
   localparam NWW = 11;
   localparam DW = 9;
-  localparam JW = `LKB_JOBOP_W + `LKB_IOSLOT_W + `LKB_KSLOT_W + `LKB_TAG_W;
+  localparam IW = `LKB_JOBOP_W + `LKB_IOSLOT_W + `LKB_KSLOT_W + `LKB_TAG_W;
+  localparam JW = 1 + `LKB_STAT_W + IW;
 
   // Registers
   (* fsm_encoding = "none" *) reg [6:0] state_reg;
@@ -117,6 +120,7 @@ module lkb_seq #(
   reg [1:0] fl_chain_reg;
   reg [1:0] fl_mm_reg;
   reg [1:0] fl_veri_reg;
+  reg [1:0] fl_veri_b_reg;
   reg [1:0] fl_hb_reg;
   reg [5:0] fl_dst0_reg;
   reg [5:0] fl_dst1_reg;
@@ -127,11 +131,11 @@ module lkb_seq #(
   reg [`LKB_CYC_W-1:0] mc1_reg;
   reg mcv_reg;
   reg [`LKB_CYC_W-1:0] mcy_reg;
-  reg [`LKB_STAT_W-1:0] status_reg;
   reg [`LKB_STAT_W-1:0] status_next;
-  reg vfail_reg;
   reg vfail_next;
   reg eq_reg;
+  reg eq_b_reg;
+  reg desc_bad_reg;
   reg clr_seen_reg;
   reg al_valid_reg;
   reg [`LKB_ALARM_W-1:0] al_reg;
@@ -149,29 +153,54 @@ module lkb_seq #(
 
   wire take = (state_reg == S_IDLE) && job_valid && !sweep_busy && !stop && !phase_reg;
 
-  // Job identity
-  wire [`LKB_TAG_W-1:0] tag_held;
-  wire [`LKB_KSLOT_W-1:0] kslot_held;
-  wire [`LKB_IOSLOT_W-1:0] ioslot_held;
-  wire [`LKB_JOBOP_W-1:0] jop;
+  // Job identity and completion status, one held word
+  wire [JW-1:0] job_word_held;
+  wire [JW-1:0] job_word_copy;
   wire job_corrected;
   wire job_bad;
+
+  // After two flips in the held word every user takes the complemented copy instead.
+  // The job still halts and ends with FAULT, but it ends under its own tag, clears its
+  // own slot, and no operation issued before the halt names another job's slots.
+  wire [JW-1:0] job_word = job_bad ? job_word_copy : job_word_held;
+  wire [`LKB_TAG_W-1:0] tag_held = job_word[`LKB_TAG_W-1:0];
+  wire [`LKB_KSLOT_W-1:0] kslot_held = job_word[`LKB_TAG_W+:`LKB_KSLOT_W];
+  wire [`LKB_IOSLOT_W-1:0] ioslot_held = job_word[`LKB_TAG_W+`LKB_KSLOT_W+:`LKB_IOSLOT_W];
+  wire [`LKB_JOBOP_W-1:0] jop = job_word[IW-1-:`LKB_JOBOP_W];
+  wire [`LKB_STAT_W-1:0] status_held = job_word[IW+:`LKB_STAT_W];
+  wire vfail_held = job_word[JW-1];
+
+  wire job_load = take || (status_next != status_held) || (vfail_next != vfail_held);
+  wire [JW-1:0] job_word_next = take ? {
+    1'b0,
+    `LKB_STAT_OK,
+    job_desc[`LKB_JOB_OPC],
+    job_desc[`LKB_JOB_IOSLOT],
+    job_desc[`LKB_JOB_KSLOT],
+    job_desc[`LKB_JOB_TAG]
+  } : {vfail_next, status_next, job_word[IW-1:0]};
 
   lkb_seq_hold #(
       .WIDTH(JW)
   ) u_hold_job (
-      .clk(clk),
-      .rst_n(rst_n),
-      .load(take),
-      .load_data({
-        job_desc[`LKB_JOB_OPC],
-        job_desc[`LKB_JOB_IOSLOT],
-        job_desc[`LKB_JOB_KSLOT],
-        job_desc[`LKB_JOB_TAG]
-      }),
-      .data({jop, ioslot_held, kslot_held, tag_held}),
-      .corrected(job_corrected),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .load         (job_load),
+      .load_data    (job_word_next),
+      .data         (job_word_held),
+      .corrected    (job_corrected),
       .uncorrectable(job_bad)
+  );
+
+  // The copy follows every write of the word and stops while the word is bad
+  lkb_seq_mirror #(
+      .WIDTH(JW)
+  ) u_job_mirror (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .write(job_load || !job_bad),
+      .next (job_load ? job_word_next : job_word_held),
+      .copy (job_word_copy)
   );
 
   // Job lengths
@@ -246,6 +275,7 @@ module lkb_seq #(
   wire count_bad;
   wire ucode_bad;
   wire win_bad;
+  wire frame_bad;
   wire issue_go;
   wire commit_go;
   wire rollback;
@@ -289,7 +319,8 @@ module lkb_seq #(
       .rd_data  (rd_data),
       .count_bad(count_bad),
       .ucode_bad(ucode_bad),
-      .win_bad  (win_bad)
+      .win_bad  (win_bad),
+      .frame_bad(frame_bad)
   );
 
   // Prepared operation
@@ -310,6 +341,12 @@ module lkb_seq #(
       (state_reg == S_DONE);
   wire running = (state_reg == S_PREP) || (state_reg == S_ISSUE) || (state_reg == S_EREAD);
   wire flight_bad = (inflight_reg != ~inflight_b_reg) || (inflight_reg == 2'd3);
+
+  // The verification flags are held a second time inverted. One flip of either would
+  // otherwise end the job with VERIFY, which is never rolled back. Only the entries of
+  // operations in flight are compared, because the next issue writes both copies again.
+  wire flags_bad = (inflight_reg != 2'd0) && ((fl_veri_reg[0] != !fl_veri_b_reg[0]) ||
+      ((inflight_reg == 2'd2) && (fl_veri_reg[1] != !fl_veri_b_reg[1])) || (eq_reg != !eq_b_reg));
 
   // Issue of the prepared operation. An MM may join an MM of the other chain that
   // writes none of its sources. The duplicate checks stay off this path: an issue in
@@ -335,8 +372,8 @@ module lkb_seq #(
     opcnt_next  = opcnt + 1'b1;
     opcnt_load  = 1'b0;
     desc_next   = desc_reg;
-    status_next = status_reg;
-    vfail_next  = vfail_reg;
+    status_next = status_held;
+    vfail_next  = vfail_held;
     al_fire     = 1'b0;
     al_src      = `LKB_ASRC_SEQ;
     al_why      = 4'd0;
@@ -394,7 +431,7 @@ module lkb_seq #(
       S_HALT: begin
         if (op_abort) begin
           state_next  = S_CLEAR;
-          status_next = vfail_reg ? `LKB_STAT_VERIFY : `LKB_STAT_FAULT;
+          status_next = vfail_held ? `LKB_STAT_VERIFY : `LKB_STAT_FAULT;
         end
       end
 
@@ -421,7 +458,7 @@ module lkb_seq #(
         al_fire = 1'b1;
         al_why  = AR_CHAIN;
       end
-      if (fl_veri_reg[0] && !eq_reg) begin
+      if (fl_veri_reg[0] && !eq_reg && !flags_bad) begin
         al_fire    = 1'b1;
         al_src     = `LKB_ASRC_VERIFY;
         vfail_next = 1'b1;
@@ -439,7 +476,7 @@ module lkb_seq #(
     // rollback would land after the failed compare and the job could still release.
     // An abort in the same cycle wins as well.
     if (rollback && !op_abort) begin
-      if (vfail_reg) begin
+      if (vfail_held) begin
         state_next  = S_CLEAR;
         status_next = `LKB_STAT_VERIFY;
       end else if (!ck_ok) begin
@@ -454,12 +491,18 @@ module lkb_seq #(
     if (!state_ok) begin
       al_fire = 1'b1;
       al_why  = AR_STATE;
-    end else if (running && (count_bad || flight_bad)) begin
+    end else if (running && (count_bad || flight_bad || flags_bad)) begin
       al_fire = 1'b1;
       al_why  = AR_COUNT;
     end else if (running && ucode_bad) begin
       al_fire = 1'b1;
       al_why  = AR_UCODE;
+    end else if (running && frame_bad) begin
+      al_fire = 1'b1;
+      al_why  = AR_FRAME;
+    end else if (running && desc_bad_reg) begin
+      al_fire = 1'b1;
+      al_why  = AR_DESC;
     end else if (running && (len_bad || job_bad || opcnt_bad)) begin
       al_fire = 1'b1;
       al_why  = AR_LEN;
@@ -474,7 +517,7 @@ module lkb_seq #(
     // follows clears the output slot.
     if (stop && (state_reg != S_IDLE) && (state_reg != S_DONE)) begin
       state_next = S_DONE;
-      if (op_abort) status_next = vfail_reg ? `LKB_STAT_VERIFY : `LKB_STAT_FAULT;
+      if (op_abort) status_next = vfail_held ? `LKB_STAT_VERIFY : `LKB_STAT_FAULT;
       else status_next = `LKB_STAT_CANCEL;
     end
   end
@@ -497,17 +540,13 @@ module lkb_seq #(
       mc1_reg        <= {`LKB_CYC_W{1'b0}};
       mcv_reg        <= 1'b0;
       mcy_reg        <= {`LKB_CYC_W{1'b0}};
-      status_reg     <= `LKB_STAT_OK;
-      vfail_reg      <= 1'b0;
       eq_reg         <= 1'b0;
       clr_seen_reg   <= 1'b0;
       al_valid_reg   <= 1'b0;
       al_reg         <= {`LKB_ALARM_W{1'b0}};
     end else begin
-      state_reg  <= state_next;
-      desc_reg   <= desc_next;
-      status_reg <= status_next;
-      vfail_reg  <= vfail_next;
+      state_reg <= state_next;
+      desc_reg  <= desc_next;
 
       // Operations in flight, oldest first, with the count kept a second time inverted
       if (rollback || !running) begin
@@ -565,6 +604,30 @@ module lkb_seq #(
     end
   end
 
+  // Inverted copies of the verification flags, written with the flags. The prepared
+  // descriptor holds still until its issue, and so does the step state it was built
+  // from, so the two must agree while it waits. That compare is registered to keep it
+  // off the issue path, and an operation issued in the cycle of a flip is flushed by
+  // the alarm one cycle later.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fl_veri_b_reg <= 2'd3;
+      eq_b_reg      <= 1'b1;
+      desc_bad_reg  <= 1'b0;
+    end else begin
+      if (!rollback && running) begin
+        if (commit_go) fl_veri_b_reg[0] <= fl_veri_b_reg[1];
+        if (issue_go && ((inflight_reg == 2'd0) || commit_go)) fl_veri_b_reg[0] <= !step_verify;
+        else if (issue_go) fl_veri_b_reg[1] <= !step_verify;
+      end
+
+      if (issue_go) eq_b_reg <= 1'b1;
+      else if (fadd_done) eq_b_reg <= !flag_eq;
+
+      desc_bad_reg <= (state_reg == S_ISSUE) && (desc_reg != step_desc);
+    end
+  end
+
   // Outputs
   assign job_ready = take;
   assign tags_clear = take;
@@ -579,7 +642,7 @@ module lkb_seq #(
   assign cpl_valid = (state_reg == S_DONE);
   assign job_end = (state_reg == S_DONE);
   assign cpl_tag = tag_held;
-  assign cpl_status = status_reg;
+  assign cpl_status = status_held;
   assign cpl_cycles = cyc_reg;
   assign mul_cyc_valid = mcv_reg;
   assign mul_cyc = mcy_reg;

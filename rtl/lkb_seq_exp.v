@@ -39,23 +39,29 @@ module lkb_seq_exp (
 
   reg [1:0] kind_reg;
   reg [6:0] index_reg;
+  reg [1:0] kind_b_reg;
+  reg [6:0] index_b_reg;
   reg [2:0] issued_reg;
-  reg [2:0] received_reg;
 
   // Destination pipeline: valid, copy, row register
   reg [LAT-1:0] pipe_valid_reg;
   reg [LAT-1:0] pipe_copy_reg;
   reg [2*LAT-1:0] pipe_sel_reg;
 
+  // The reads of the second decoder take the kind and row from a complemented copy,
+  // so that a flip of either copy gives the two decoders different rows.
+  wire [1:0] read_kind = issued_reg[0] ? ~kind_b_reg : kind_reg;
+  wire [6:0] read_index = issued_reg[0] ? ~index_b_reg : index_reg;
+
   wire [2:0] total = (kind_reg == KIND_CRT) ? 3'd4 : 3'd2;
   wire pending = issued_reg < total;
-  wire second_chain = (kind_reg == KIND_CRT) && issued_reg[1];
-  wire [1:0] issue_sel = (kind_reg == KIND_VER) ? 2'd2 : {1'b0, second_chain};
+  wire second_chain = (read_kind == KIND_CRT) && issued_reg[1];
+  wire [1:0] issue_sel = (read_kind == KIND_VER) ? 2'd2 : {1'b0, second_chain};
   wire returned = rd_valid && pipe_valid_reg[LAT-1];
 
-  wire [`LKB_ROW_W-1:0] base = (kind_reg == KIND_CRT) ? (second_chain ? ROW_OFF_DQ : ROW_OFF_DP) :
+  wire [`LKB_ROW_W-1:0] base = (read_kind == KIND_CRT) ? (second_chain ? ROW_OFF_DQ : ROW_OFF_DP) :
       ROW_OFF_E;
-  wire [`LKB_ROW_W-1:0] offset = (kind_reg == KIND_VER) ? {`LKB_ROW_W{1'b0}} : {4'd0, index_reg};
+  wire [`LKB_ROW_W-1:0] offset = (read_kind == KIND_VER) ? {`LKB_ROW_W{1'b0}} : {4'd0, read_index};
 
   assign rd_req = pending && allow && !start;
   assign rd_row = key_row + base + offset;
@@ -64,8 +70,9 @@ module lkb_seq_exp (
     if (!rst_n) begin
       kind_reg       <= KIND_EXP;
       index_reg      <= 7'd0;
+      kind_b_reg     <= ~KIND_EXP;
+      index_b_reg    <= 7'h7F;
       issued_reg     <= 3'd4;
-      received_reg   <= 3'd4;
       pipe_valid_reg <= {LAT{1'b0}};
       pipe_copy_reg  <= {LAT{1'b0}};
       pipe_sel_reg   <= {2 * LAT{1'b0}};
@@ -75,18 +82,21 @@ module lkb_seq_exp (
       if (start) begin
         kind_reg       <= kind;
         index_reg      <= row_index;
+        kind_b_reg     <= ~kind;
+        index_b_reg    <= ~row_index;
         issued_reg     <= 3'd0;
-        received_reg   <= 3'd0;
         pipe_valid_reg <= {LAT{1'b0}};
       end else begin
         pipe_valid_reg <= {pipe_valid_reg[LAT-2:0], rd_req};
         if (rd_req) issued_reg <= issued_reg + 1'b1;
-        if (returned) received_reg <= received_reg + 1'b1;
       end
     end
   end
 
-  assign busy = pending || (received_reg < total);
+  // Busy follows the requests in the pipeline rather than a count of returns, so a
+  // flipped bit cannot leave the reader busy for good. A lost row then shows up as a
+  // decoder mismatch.
+  assign busy = pending || (|pipe_valid_reg);
   assign row_we_a = returned && !pipe_copy_reg[LAT-1];
   assign row_we_b = returned && pipe_copy_reg[LAT-1];
   assign row_sel = pipe_sel_reg[2*LAT-1-:2];

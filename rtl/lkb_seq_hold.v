@@ -29,9 +29,21 @@ module lkb_seq_hold #(
       .uncorrectable(uncorrectable)
   );
 
+  // A word narrower than the code fills up with zeros
+  wire [WORD_W-1:0] load_word;
+
+  generate
+    if (WIDTH < WORD_W) begin : g_pad
+      assign load_word = {{(WORD_W - WIDTH) {1'b0}}, load_data};
+      wire unused_bits = &{1'b0, word[WORD_W-1:WIDTH]};
+    end else begin : g_full
+      assign load_word = load_data;
+    end
+  endgenerate
+
   // Reset goes through the encoder too, because a code word of all zeros decodes as
   // a double error.
-  assign word_in = !rst_n ? {WORD_W{1'b0}} : load ? {{(WORD_W - WIDTH) {1'b0}}, load_data} : word;
+  assign word_in = !rst_n ? {WORD_W{1'b0}} : load ? load_word : word;
 
   lkb_secded_enc u_enc (
       .data(word_in),
@@ -45,7 +57,5 @@ module lkb_seq_hold #(
 
   assign data = word[WIDTH-1:0];
   assign corrected = single;
-
-  wire unused_bits = &{1'b0, word[WORD_W-1:WIDTH]};
 
 endmodule

@@ -54,7 +54,8 @@ module lkb_seq_step (
     // Checks of the second copies
     output wire count_bad,
     output wire ucode_bad,
-    output wire win_bad
+    output wire win_bad,
+    output wire frame_bad
 );
 
   // Step codes, shared with lkb_seq_ucode
@@ -86,6 +87,7 @@ module lkb_seq_step (
   localparam NWW = 11;
   localparam DW = 9;
   localparam CKW = 55;
+  localparam FRAME_W = 24;
 
   reg [6:0] pc_reg;
   reg [6:0] ret_reg;
@@ -261,6 +263,24 @@ module lkb_seq_step (
       .dbl_b       (dbl_b),
       .tab_b       (tab_b),
       .win_b       (win_b)
+  );
+
+  // Frame of the running step: return address, subroutine context, working slots and
+  // window mode, with a complemented copy. The twin takes the return address and the
+  // context from here, so a flip of either moves both counter copies alike and only
+  // the frame copy sees it.
+  wire [FRAME_W-1:0] frame_live = {ret_reg, sctx_reg, acc0_reg, acc1_reg, wmode_reg, wact_reg};
+  wire [FRAME_W-1:0] frame_copy;
+
+  lkb_seq_mirror #(
+      .WIDTH      (FRAME_W),
+      .RESET_VALUE({7'd0, XN, 6'd0, 6'd8, WM_EXP, 1'b0})
+  ) u_frame_mirror (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .write(1'b1),
+      .next ({ret_next, sctx_next, acc0_next, acc1_next, wmode_next, wact_next}),
+      .copy (frame_copy)
   );
 
   // Exponent rows
@@ -547,6 +567,7 @@ module lkb_seq_step (
   assign count_bad = (pc_reg != ~pc_b) || (dbl_reg != ~dbl_b) || (tab_reg != ~tab_b) ||
       (win_reg != ~win_b);
   assign ucode_bad = (u_word != twin_word);
+  assign frame_bad = (frame_live != frame_copy);
   assign win_bad = wact_reg && !exp_busy &&
       ((dec_a0 != dec_b0) || ((wmode_reg == WM_CRT) && (dec_a1 != dec_b1)));
 

@@ -27,7 +27,7 @@ FORMAL_REGS_SRC := $(RTL_DIR)/lkb_regs.v $(RTL_DIR)/lkb_axil_slave.v $(RTL_DIR)/
 	$(FORMAL_DIR)/lkb_regs_props.sv
 FORMAL_SEQ_SRC := $(RTL_DIR)/lkb_seq.v $(RTL_DIR)/lkb_seq_ucode.v $(RTL_DIR)/lkb_seq_desc.v \
 	$(RTL_DIR)/lkb_seq_len.v $(RTL_DIR)/lkb_seq_hold.v $(RTL_DIR)/lkb_seq_exp.v \
-	$(RTL_DIR)/lkb_seq_win.v $(RTL_DIR)/lkb_seq_twin.v $(RTL_DIR)/lkb_seq_step.v \
+	$(RTL_DIR)/lkb_seq_win.v $(RTL_DIR)/lkb_seq_twin.v $(RTL_DIR)/lkb_seq_mirror.v $(RTL_DIR)/lkb_seq_step.v \
 	$(RTL_DIR)/lkb_secded_enc.v $(RTL_DIR)/lkb_secded_dec.v dv/unit/seq/tb_seq.sv \
 	$(FORMAL_DIR)/lkb_seq_props.sv
 

@@ -7,8 +7,9 @@ SEQ_BUILD := $(BUILD)/seq
 SEQ_SEEDS ?= 7 11
 SEQ_SRC := $(RTL_DIR)/lkb_seq.v $(RTL_DIR)/lkb_seq_ucode.v $(RTL_DIR)/lkb_seq_desc.v \
 	$(RTL_DIR)/lkb_seq_len.v $(RTL_DIR)/lkb_seq_hold.v $(RTL_DIR)/lkb_seq_exp.v \
-	$(RTL_DIR)/lkb_seq_win.v $(RTL_DIR)/lkb_seq_twin.v $(RTL_DIR)/lkb_seq_step.v $(RTL_DIR)/lkb_secded_enc.v \
-	$(RTL_DIR)/lkb_secded_dec.v $(RTL_DIR)/checkers/lkb_seq_chk.sv $(SEQ_TB_DIR)/tb_seq.sv
+	$(RTL_DIR)/lkb_seq_win.v $(RTL_DIR)/lkb_seq_twin.v $(RTL_DIR)/lkb_seq_mirror.v $(RTL_DIR)/lkb_seq_step.v \
+	$(RTL_DIR)/lkb_secded_enc.v $(RTL_DIR)/lkb_secded_dec.v $(RTL_DIR)/checkers/lkb_seq_chk.sv \
+	$(SEQ_TB_DIR)/tb_seq.sv
 
 .PHONY: test-seq
 
