@@ -106,6 +106,13 @@ module lkb_fault_inject (
       FI_FADD_DST, FI_FADD_PEND_DST, FI_FADD_WDATA: return wr_req;
       FI_FADD_FLAG_EQ: return fadd_done;
       FI_FADD_GE: return lkb_tb_top.dut.u_fadd.pass_reg;
+      // S_ISSUE, the prepared operation waiting for its issue
+      FI_SEQ_DESC: return lkb_tb_top.dut.u_seq.state_reg == 7'b1001100;
+      FI_SEQ_VERI: return lkb_tb_top.dut.u_seq.inflight_reg != 2'd0;
+      FI_SEQ_EQ: return lkb_tb_top.dut.u_seq.eq_reg && lkb_tb_top.dut.u_seq.fl_veri_reg[0];
+      FI_SEQ_EXP_INDEX:
+      return lkb_tb_top.dut.u_seq.u_step.u_exp.busy &&
+          lkb_tb_top.dut.u_seq.u_step.u_exp.issued_reg == 3'd0;
       FI_PE_FIX_PREV: begin
         case (target.pe)
           0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_on;
@@ -154,6 +161,26 @@ module lkb_fault_inject (
       FI_FADD_PEND_DST: return lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b];
       FI_SEQ_EA: return lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b];
       FI_SEQ_TAB: return lkb_tb_top.dut.u_seq.u_step.tab_reg[b];
+      FI_SEQ_FRAME: begin
+        case (target.pe)
+          0: return lkb_tb_top.dut.u_seq.u_step.ret_reg[b];
+          1: return lkb_tb_top.dut.u_seq.u_step.sctx_reg[b];
+          2: return lkb_tb_top.dut.u_seq.u_step.acc0_reg[b];
+          3: return lkb_tb_top.dut.u_seq.u_step.acc1_reg[b];
+          4: return lkb_tb_top.dut.u_seq.u_step.wmode_reg[b];
+          default: return lkb_tb_top.dut.u_seq.u_step.wact_reg;
+        endcase
+      end
+      FI_SEQ_FRAME_COPY: return lkb_tb_top.dut.u_seq.u_step.u_frame_mirror.copy_b_reg[b];
+      FI_SEQ_JOB: return lkb_tb_top.dut.u_seq.u_hold_job.code_reg[b];
+      FI_SEQ_JOB_COPY: return lkb_tb_top.dut.u_seq.u_job_mirror.copy_b_reg[b];
+      FI_SEQ_DESC: return lkb_tb_top.dut.u_seq.desc_reg[b];
+      FI_SEQ_VERI: return lkb_tb_top.dut.u_seq.fl_veri_reg[b];
+      FI_SEQ_EQ: return lkb_tb_top.dut.u_seq.eq_reg;
+      FI_SEQ_EXP_INDEX: begin
+        if (target.pe == 0) return lkb_tb_top.dut.u_seq.u_step.u_exp.index_reg[b];
+        else return lkb_tb_top.dut.u_seq.u_step.u_exp.index_b_reg[b];
+      end
       FI_SEQ_LEN: begin
         case (target.pe)
           0: return lkb_tb_top.dut.u_seq.u_len.u_hold_words.code_reg[19+b];
@@ -221,6 +248,26 @@ module lkb_fault_inject (
       FI_FADD_PEND_DST: lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b] <= value;
       FI_SEQ_EA: lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b] <= value;
       FI_SEQ_TAB: lkb_tb_top.dut.u_seq.u_step.tab_reg[b] <= value;
+      FI_SEQ_FRAME: begin
+        case (target.pe)
+          0: lkb_tb_top.dut.u_seq.u_step.ret_reg[b] <= value;
+          1: lkb_tb_top.dut.u_seq.u_step.sctx_reg[b] <= value;
+          2: lkb_tb_top.dut.u_seq.u_step.acc0_reg[b] <= value;
+          3: lkb_tb_top.dut.u_seq.u_step.acc1_reg[b] <= value;
+          4: lkb_tb_top.dut.u_seq.u_step.wmode_reg[b] <= value;
+          default: lkb_tb_top.dut.u_seq.u_step.wact_reg <= value;
+        endcase
+      end
+      FI_SEQ_FRAME_COPY: lkb_tb_top.dut.u_seq.u_step.u_frame_mirror.copy_b_reg[b] <= value;
+      FI_SEQ_JOB: lkb_tb_top.dut.u_seq.u_hold_job.code_reg[b] <= value;
+      FI_SEQ_JOB_COPY: lkb_tb_top.dut.u_seq.u_job_mirror.copy_b_reg[b] <= value;
+      FI_SEQ_DESC: lkb_tb_top.dut.u_seq.desc_reg[b] <= value;
+      FI_SEQ_VERI: lkb_tb_top.dut.u_seq.fl_veri_reg[b] <= value;
+      FI_SEQ_EQ: lkb_tb_top.dut.u_seq.eq_reg <= value;
+      FI_SEQ_EXP_INDEX: begin
+        if (target.pe == 0) lkb_tb_top.dut.u_seq.u_step.u_exp.index_reg[b] <= value;
+        else lkb_tb_top.dut.u_seq.u_step.u_exp.index_b_reg[b] <= value;
+      end
       FI_SEQ_LEN: begin
         case (target.pe)
           0: lkb_tb_top.dut.u_seq.u_len.u_hold_words.code_reg[19+b] <= value;

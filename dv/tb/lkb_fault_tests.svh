@@ -23,11 +23,25 @@ typedef enum int {
   FI_FADD_WDATA,
   FI_FADD_FLAG_EQ,
   FI_FADD_OPC,
-  FI_FADD_GE
+  FI_FADD_GE,
+  FI_SEQ_FRAME,
+  FI_SEQ_FRAME_COPY,
+  FI_SEQ_JOB,
+  FI_SEQ_JOB_COPY,
+  FI_SEQ_DESC,
+  FI_SEQ_VERI,
+  FI_SEQ_EQ,
+  FI_SEQ_EXP_INDEX
 } lkb_fault_kind;
 
 // pe also selects the element of an array register (the exponent rows) or,
-// for FI_SEQ_LEN, the length register (0 s, 1 its copy, 2 exponent windows, 3 s_p)
+// for FI_SEQ_LEN, the length register (0 s, 1 its copy, 2 exponent windows, 3 s_p),
+// or, for FI_SEQ_FRAME, the frame register (0 return address, 1 subroutine
+// context, 2 and 3 working slot of chain 0 and 1, 4 window mode, 5 window active).
+// FI_SEQ_JOB takes a bit of the held job word's code: tag 15:0, key slot 16,
+// I/O slot 18:17, job opcode 22:19, status 30:23, failed verification 31 and
+// the check bits 38:32. For FI_SEQ_EXP_INDEX pe 0 is the exponent row index
+// of the first decoder's reads and pe 1 its complemented copy.
 typedef struct {
   lkb_fault_kind kind;
   int pe;
@@ -1086,7 +1100,8 @@ class lkb_fault_tests extends lkb_tests;
     if (!found(exp_point, "exponentiation") || !found(crt_point, "q chain exponentiation")) return;
 
     // Single flips, each a job of its own
-    len_case(exp_job(modulus, 1), target(FI_SEQ_LEN, 1, 0), exp_point, "check bit 0 of the length word");
+    len_case(exp_job(modulus, 1), target(FI_SEQ_LEN, 1, 0), exp_point,
+             "check bit 0 of the length word");
     len_case(exp_job(modulus, 2), target(FI_SEQ_LEN, 2, 1), exp_point,
              "exponent window count, bit 1");
     len_case(crt_job(signer, 1, 3, rand_below(signer.n)), target(FI_SEQ_LEN, 3, 0), crt_point,
@@ -1274,6 +1289,215 @@ class lkb_fault_tests extends lkb_tests;
     end
   endtask
 
+  // Frame of the sequencer step and the held job word
+
+  function bit seq_reason_logged(bit [63:0] entries[$], bit [3:0] reason);
+    foreach (entries[i]) begin
+      bit [15:0] detail = entries[i][`LKB_ELOG_DETAIL];
+      if (entries[i][`LKB_ELOG_SRC] == `LKB_ASRC_SEQ && detail[15:12] == reason) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A flip of a frame register or of its copy raises SEQ with the frame reason (9)
+  // at once, and the rollback restores both, so the job ends with the model's result
+  task frame_case(lkb_job faulted, lkb_fault_target first, int at_issue, int delay, string what);
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$];
+    int aborts;
+    if (!found(at_issue, what)) return;
+    abort_count(aborts);
+    arm_flip(first, at_issue, delay);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    expect_recovery(what, faulted, aborts);
+    read_job_log(faulted, entries);
+    lkb_report::check(seq_reason_logged(entries, 4'd9), {
+                      what, ": no SEQ entry with the frame reason"});
+  endtask
+
+  task test_seq_frame();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_key signer = key("0256_a");
+    int setup_point;
+    int exp_point;
+    int q_setup_point;
+    int q_exp_point;
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    env.load_key(signer, 1);
+
+    // MODEXP: a setup doubling, and a multiplication of the window loop
+    run_clean(exp_job(modulus, 0));
+    setup_point = nth_opcode_after(0, `LKB_OP_DBL, 2);
+    exp_point   = nth_mm_after(last_table_write() + 1, 6);
+    frame_case(exp_job(modulus, 1), target(FI_SEQ_FRAME, 0, 0), setup_point, 3,
+               "return address bit 0 in the setup");
+    frame_case(exp_job(modulus, 2), target(FI_SEQ_FRAME, 2, 2), exp_point, 4,
+               "working slot of chain 0, bit 2, in the window loop");
+    frame_case(exp_job(modulus, 3), target(FI_SEQ_FRAME, 4, 1), exp_point, 4,
+               "window mode bit 1 in the window loop");
+    frame_case(exp_job(modulus, 0), target(FI_SEQ_FRAME, 5, 0), exp_point, 4,
+               "window active in the window loop");
+    frame_case(exp_job(modulus, 1), target(FI_SEQ_FRAME_COPY, 0, 11), exp_point, 4,
+               "copy of the working slot of chain 0, bit 2");
+
+    // RSA_CRT: the q context setup and the q chain of the lockstep exponentiation
+    run_clean(crt_job(signer, 1, 0, signer.m));
+    q_setup_point = nth_ctx_mm_after(0, `LKB_CTX_Q, 1);
+    q_exp_point   = nth_ctx_mm_after(last_table_write() + 1, `LKB_CTX_Q, 4);
+    frame_case(crt_job(signer, 1, 1, rand_below(signer.n)), target(FI_SEQ_FRAME, 1, 0),
+               q_setup_point, 3, "subroutine context bit 0 in the q setup");
+    frame_case(crt_job(signer, 1, 2, rand_below(signer.n)), target(FI_SEQ_FRAME, 0, 3),
+               q_setup_point, 3, "return address bit 3 in the q setup");
+    frame_case(crt_job(signer, 1, 3, rand_below(signer.n)), target(FI_SEQ_FRAME, 3, 2), q_exp_point,
+               4, "working slot of chain 1, bit 2, in the exponentiation");
+    frame_case(crt_job(signer, 1, 0, rand_below(signer.n)), target(FI_SEQ_FRAME, 4, 0), q_exp_point,
+               4, "window mode bit 0 in the exponentiation");
+    frame_case(crt_job(signer, 1, 1, rand_below(signer.n)), target(FI_SEQ_FRAME_COPY, 0, 23),
+               q_exp_point, 4, "copy of the return address, bit 6");
+  endtask
+
+  // One flip of the held job word is corrected where it is read, with no retry
+  task job_word_case(lkb_job faulted, lkb_fault_target first, int at_issue, int delay, string what);
+    bit [7:0] allowed[$];
+    int aborts;
+    if (!found(at_issue, what)) return;
+    abort_count(aborts);
+    arm_flip(first, at_issue, delay);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    expect_recovery(what, faulted, aborts, 0);
+  endtask
+
+  task test_seq_job();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_key signer = key("0256_a");
+    lkb_job faulted;
+    bit [7:0] allowed[$];
+    int exp_point;
+    int verify_point;
+    int aborts;
+    int aborts_after;
+    string what;
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    env.load_key(signer, 1);
+
+    run_clean(exp_job(modulus, 0));
+    exp_point = nth_mm_after(last_table_write() + 1, 5);
+    job_word_case(exp_job(modulus, 1), target(FI_SEQ_JOB, 0, 23), exp_point, 5,
+                  "status bit 0 in the window loop");
+    job_word_case(exp_job(modulus, 2), target(FI_SEQ_JOB, 0, 4), exp_point, 5,
+                  "tag bit 4 in the window loop");
+    job_word_case(exp_job(modulus, 3), target(FI_SEQ_JOB, 0, 18), exp_point, 5,
+                  "I/O slot bit 1 in the window loop");
+    job_word_case(exp_job(modulus, 1), target(FI_SEQ_JOB_COPY, 0, 17), exp_point, 5,
+                  "copy of I/O slot bit 0 in the window loop");
+    run_clean(crt_job(signer, 1, 0, signer.m));
+    verify_point = nth_ctx_mm_after(first_output_write(), `LKB_CTX_N, 2);
+    job_word_case(crt_job(signer, 1, 2, rand_below(signer.n)), target(FI_SEQ_JOB, 0, 31),
+                  verify_point, 4, "failed-verification bit in the verification");
+    job_word_case(crt_job(signer, 1, 3, rand_below(signer.n)), target(FI_SEQ_JOB, 0, 29),
+                  verify_point, 4, "status bit 6 in the verification");
+
+    // Two flips, tag bit 3 and I/O slot bit 0, in a job on slot 1 while the
+    // result of a finished job is open on slot 0. The job ends with FAULT under
+    // its own tag, its own slot stays closed, and slot 0 keeps its result.
+    what = "tag bit 3 and I/O slot bit 0 together";
+    run_clean(exp_job(modulus, 0));
+    abort_count(aborts);
+    arm_flip(target(FI_SEQ_JOB, 0, 3), exp_point, 5);
+    lkb_fault_ctl::second = target(FI_SEQ_JOB, 0, 17);
+    lkb_fault_ctl::second_now = 1;
+    faulted = exp_job(modulus, 1);
+    prepare(faulted);
+    faulted.exp_status = `LKB_STAT_FAULT;
+    env.submit_ok(faulted);
+    finish(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    abort_count(aborts_after);
+    lkb_report::check(aborts_after == aborts + 1, $sformatf(
+                      "%s: ABORT_COUNT went from %0d to %0d", what, aborts, aborts_after));
+    env.read_output(0, lkb_env::output_words(faulted.nbits), {what, ": slot 0"});
+    show_job_log(what, faulted);
+    env.run_one(exp_job(modulus, 2));
+  endtask
+
+  // A flip of sequencer state that the issue and the verification rely on is
+  // caught by its copy and rolled back: the prepared descriptor (reason 10), the
+  // verification flags (reason 1) and the exponent row index of one decoder
+  // (reason 3, because the decoders then read different rows)
+  function int lowest_bit(bit [`LKB_OP_W-1:0] mask);
+    for (int i = 0; i < `LKB_OP_W; i++) if (mask[i]) return i;
+    return -1;
+  endfunction
+
+  task seq_issue_case(lkb_job faulted, lkb_fault_target first, int at_issue, int delay,
+                      bit [3:0] reason, string what);
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$];
+    int aborts;
+    if (!found(at_issue, what)) return;
+    abort_count(aborts);
+    arm_flip(first, at_issue, delay);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    expect_recovery(what, faulted, aborts);
+    read_job_log(faulted, entries);
+    lkb_report::check(seq_reason_logged(entries, reason), $sformatf(
+                      "%s: no SEQ entry with reason %0d", what, reason));
+  endtask
+
+  task test_seq_issue();
+    lkb_key modulus = modulus_key(128, 64);
+    bit [`LKB_OP_W-1:0] dst_mask = '0;
+    bit [`LKB_OP_W-1:0] ctx_mask = '0;
+    int dst;
+    int ctx;
+    int exp_point;
+    int release_cmp;
+    dst_mask[`LKB_OP_DST] = '1;
+    ctx_mask[`LKB_OP_CTX] = '1;
+    dst = lowest_bit(dst_mask);
+    ctx = lowest_bit(ctx_mask);
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+    exp_point   = nth_mm_after(last_table_write() + 1, 4);
+    release_cmp = last_opcode(`LKB_OP_CMP);
+
+    // Destination address bit 2, the context and opcode bit 0 of the operation
+    // waiting for its issue
+    seq_issue_case(exp_job(modulus, 1), target(FI_SEQ_DESC, 0, dst + `LKB_SLOT_W + 2), exp_point,
+                   10, 4'd10, "prepared destination address bit 2");
+    seq_issue_case(exp_job(modulus, 2), target(FI_SEQ_DESC, 0, ctx), exp_point, 10, 4'd10,
+                   "prepared context bit 0");
+    seq_issue_case(exp_job(modulus, 3), target(FI_SEQ_DESC, 0, 0), exp_point, 10, 4'd10,
+                   "prepared opcode bit 0");
+
+    // The verification flag of a multiplication in flight, and the compare result
+    // of the release compare between its done and its commit
+    seq_issue_case(exp_job(modulus, 0), target(FI_SEQ_VERI, 0, 0), exp_point, 6, 4'd1,
+                   "verification flag of a multiplication in flight");
+    seq_issue_case(exp_job(modulus, 1), target(FI_SEQ_EQ, 0, 0), release_cmp, 0, 4'd1,
+                   "compare result of the release compare");
+
+    // The row index of each decoder's first exponent read, which comes after the
+    // first issue
+    seq_issue_case(exp_job(modulus, 2), target(FI_SEQ_EXP_INDEX, 0, 0), 0, 0, 4'd3,
+                   "exponent row index of the first decoder");
+    seq_issue_case(exp_job(modulus, 3), target(FI_SEQ_EXP_INDEX, 1, 0), 0, 0, 4'd3,
+                   "exponent row index copy of the second decoder");
+  endtask
+
   task run(string name);
     case (name)
       "transient_precompute": test_transient("precompute");
@@ -1304,6 +1528,9 @@ class lkb_fault_tests extends lkb_tests;
       "vec_faults": test_vec_faults();
       "fadd_ctl": test_fadd_ctl();
       "mm_lenb": test_mm_lenb();
+      "seq_frame": test_seq_frame();
+      "seq_job": test_seq_job();
+      "seq_issue": test_seq_issue();
       default: super.run(name);
     endcase
   endtask
