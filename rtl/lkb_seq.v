@@ -340,6 +340,35 @@ module lkb_seq #(
       (state_reg == S_CLEAR) || (state_reg == S_CLRW) || (state_reg == S_OPEN) ||
       (state_reg == S_DONE);
   wire running = (state_reg == S_PREP) || (state_reg == S_ISSUE) || (state_reg == S_EREAD);
+
+  // One flipped bit of a state that has no operation to roll back is put right from the
+  // nearest code instead of raising SEQ, because lkb_fmgr answers an alarm there with a
+  // flush alone and lkb_seq would stay halted. The halt and the running states still
+  // raise SEQ, because a retry, abort or commit in that cycle would be lost.
+  function one_off;
+    input [6:0] code;
+    input [6:0] state;
+    reg [6:0] diff;
+    begin
+      diff = code ^ state;
+      one_off = (diff != 7'd0) && ((diff & (diff - 7'd1)) == 7'd0);
+    end
+  endfunction
+
+  wire [6:0] state_fixed = one_off(
+      state_reg, S_IDLE
+  ) ? S_IDLE : one_off(
+      state_reg, S_CHK
+  ) ? S_CHK : one_off(
+      state_reg, S_CLEAR
+  ) ? S_CLEAR : one_off(
+      state_reg, S_CLRW
+  ) ? S_CLRW : one_off(
+      state_reg, S_OPEN
+  ) ? S_OPEN : one_off(
+      state_reg, S_DONE
+  ) ? S_DONE : 7'd0;
+  wire state_fixable = (state_fixed != 7'd0);
   wire flight_bad = (inflight_reg != ~inflight_b_reg) || (inflight_reg == 2'd3);
 
   // The verification flags are held a second time inverted. One flip of either would
@@ -446,8 +475,12 @@ module lkb_seq #(
       S_DONE: state_next = S_IDLE;
 
       default: begin
-        al_fire = 1'b1;
-        al_why  = AR_STATE;
+        if (state_fixable) begin
+          state_next = state_fixed;
+        end else begin
+          al_fire = 1'b1;
+          al_why  = AR_STATE;
+        end
       end
     endcase
 
@@ -489,8 +522,10 @@ module lkb_seq #(
 
     // Duplicate and state checks
     if (!state_ok) begin
-      al_fire = 1'b1;
-      al_why  = AR_STATE;
+      if (!state_fixable) begin
+        al_fire = 1'b1;
+        al_why  = AR_STATE;
+      end
     end else if (running && (count_bad || flight_bad || flags_bad)) begin
       al_fire = 1'b1;
       al_why  = AR_COUNT;

@@ -110,6 +110,14 @@ module lkb_fault_inject (
       FI_SEQ_DESC: return lkb_tb_top.dut.u_seq.state_reg == 7'b1001100;
       FI_SEQ_VERI: return lkb_tb_top.dut.u_seq.inflight_reg != 2'd0;
       FI_SEQ_EQ: return lkb_tb_top.dut.u_seq.eq_reg && lkb_tb_top.dut.u_seq.fl_veri_reg[0];
+      // S_IDLE, S_CHK and S_OPEN of lkb_seq
+      FI_SEQ_STATE: begin
+        case (target.pe)
+          0: return lkb_tb_top.dut.u_seq.state_reg == 7'b1101001;
+          1: return lkb_tb_top.dut.u_seq.state_reg == 7'b0101010;
+          default: return lkb_tb_top.dut.u_seq.state_reg == 7'b1011010;
+        endcase
+      end
       FI_SEQ_EXP_INDEX:
       return lkb_tb_top.dut.u_seq.u_step.u_exp.busy &&
           lkb_tb_top.dut.u_seq.u_step.u_exp.issued_reg == 3'd0;
@@ -177,6 +185,7 @@ module lkb_fault_inject (
       FI_SEQ_DESC: return lkb_tb_top.dut.u_seq.desc_reg[b];
       FI_SEQ_VERI: return lkb_tb_top.dut.u_seq.fl_veri_reg[b];
       FI_SEQ_EQ: return lkb_tb_top.dut.u_seq.eq_reg;
+      FI_SEQ_STATE: return lkb_tb_top.dut.u_seq.state_reg[b];
       FI_SEQ_EXP_INDEX: begin
         if (target.pe == 0) return lkb_tb_top.dut.u_seq.u_step.u_exp.index_reg[b];
         else return lkb_tb_top.dut.u_seq.u_step.u_exp.index_b_reg[b];
@@ -264,6 +273,7 @@ module lkb_fault_inject (
       FI_SEQ_DESC: lkb_tb_top.dut.u_seq.desc_reg[b] <= value;
       FI_SEQ_VERI: lkb_tb_top.dut.u_seq.fl_veri_reg[b] <= value;
       FI_SEQ_EQ: lkb_tb_top.dut.u_seq.eq_reg <= value;
+      FI_SEQ_STATE: lkb_tb_top.dut.u_seq.state_reg[b] <= value;
       FI_SEQ_EXP_INDEX: begin
         if (target.pe == 0) lkb_tb_top.dut.u_seq.u_step.u_exp.index_reg[b] <= value;
         else lkb_tb_top.dut.u_seq.u_step.u_exp.index_b_reg[b] <= value;

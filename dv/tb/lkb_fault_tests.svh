@@ -31,7 +31,8 @@ typedef enum int {
   FI_SEQ_DESC,
   FI_SEQ_VERI,
   FI_SEQ_EQ,
-  FI_SEQ_EXP_INDEX
+  FI_SEQ_EXP_INDEX,
+  FI_SEQ_STATE
 } lkb_fault_kind;
 
 // pe also selects the element of an array register (the exponent rows) or,
@@ -41,7 +42,9 @@ typedef enum int {
 // FI_SEQ_JOB takes a bit of the held job word's code: tag 15:0, key slot 16,
 // I/O slot 18:17, job opcode 22:19, status 30:23, failed verification 31 and
 // the check bits 38:32. For FI_SEQ_EXP_INDEX pe 0 is the exponent row index
-// of the first decoder's reads and pe 1 its complemented copy.
+// of the first decoder's reads and pe 1 its complemented copy. FI_SEQ_STATE
+// flips a bit of the sequencer state while it is idle (pe 0), checking the
+// lengths (pe 1) or opening the output slot (pe 2).
 typedef struct {
   lkb_fault_kind kind;
   int pe;
@@ -1498,6 +1501,56 @@ class lkb_fault_tests extends lkb_tests;
                    "exponent row index copy of the second decoder");
   endtask
 
+  // One flipped bit of the sequencer state where no operation can be rolled back
+  // (idle, the length check, the opening of the output slot) is put right without
+  // an alarm. The engine must take and finish the next job, and each job completes
+  // once. A flip in DONE right after the opening is left out, because the bound
+  // checker requires the completion in the cycle after the opening.
+  task test_seq_state();
+    lkb_key modulus = modulus_key(128, 64);
+    bit [7:0] allowed[$];
+    bit [31:0] log_status;
+    int completions;
+    int aborts;
+    int logged;
+    string what;
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+
+    what = "state bit 3 while idle";
+    env.read_reg(`LKB_REG_ELOG_STATUS, log_status);
+    logged = int'(log_status[4:0]);
+    arm_flip(target(FI_SEQ_STATE, 0, 3), -1, 0);
+    repeat (20) @(env.ctl.cb);
+    expect_fired(what);
+    disarm();
+    env.run_one(exp_job(modulus, 1));
+    env.expect_reg(`LKB_REG_ELOG_STATUS, 32'h1F, 32'(logged), {what, ": ELOG_STATUS.COUNT"});
+
+    what = "state bit 0 in the length check";
+    abort_count(aborts);
+    arm_flip(target(FI_SEQ_STATE, 1, 0), -1, 0);
+    run_faulted(exp_job(modulus, 2), allowed, what);
+    expect_fired(what);
+    disarm();
+    expect_regs_after(what, aborts, 0);
+
+    what = "state bit 6 at the opening of the output slot";
+    completions = lkb_fault_ctl::completions;
+    arm_flip(target(FI_SEQ_STATE, 2, 6), -1, 0);
+    run_faulted(exp_job(modulus, 3), allowed, what);
+    expect_fired(what);
+    disarm();
+    repeat (100) @(env.ctl.cb);
+    lkb_report::check(
+        lkb_fault_ctl::completions == completions + 1, $sformatf(
+        "%s: %0d completions for one job", what, lkb_fault_ctl::completions - completions));
+    expect_regs_after(what, aborts, 0);
+    env.run_one(exp_job(modulus, 0));
+  endtask
+
   task run(string name);
     case (name)
       "transient_precompute": test_transient("precompute");
@@ -1531,6 +1584,7 @@ class lkb_fault_tests extends lkb_tests;
       "seq_frame": test_seq_frame();
       "seq_job": test_seq_job();
       "seq_issue": test_seq_issue();
+      "seq_state": test_seq_state();
       default: super.run(name);
     endcase
   endtask
