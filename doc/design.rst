@@ -881,35 +881,83 @@ Protection
 ~~~~~~~~~~
 
 Job state that is written once per job is held under SECDED in
-``lkb_seq_hold`` words: the tag, key slot, I/O slot and job opcode, the four
-bit lengths, the word and window counts, the doubling counts, the validity
-and the expected operation count. The count of committed operations is held
+``lkb_seq_hold`` words: the four bit lengths, the word and window counts, the
+doubling counts, the validity and the expected operation count. The job's
+identity (tag, key slot, I/O slot and job opcode) shares one word with the
+completion status and the failed-verification flag, and that word is written
+again whenever the status changes. The count of committed operations is held
 the same way and re-encoded at every commit. A single flipped bit is corrected
 on read and the corrected word is written back in the next cycle, so the job
 goes on unchanged. Two flipped bits in one word raise a SEQ alarm in every
 cycle, so the retries fail and the job ends with a fault status.
 
+The identity word also has a complemented copy (``u_job_mirror``), which
+follows every write of the word and stops while the word reads as a double
+error. Every user of the word then reads the copy, so a job that loses its
+identity word still ends with FAULT under its own tag, clears its own output
+slot, and issues nothing that names another job's slots before it halts.
+
 The step state is checked by copies in other encodings, kept in their own
-instances so that synthesis cannot merge them:
+instances or held inverted so that synthesis cannot merge them:
 
-==========================  ======================================================
-Copy                        Check
-==========================  ======================================================
-``lkb_seq_twin``            Program counter, doubling, table and window counters
-                            held inverted and counted the other way, with their own
-                            microcode port addressed by the inverted counter. Both
-                            counters and both microcode words are compared every
-                            cycle.
-``u_win_a``, ``u_win_b``    Two window decoders with their own rows and counters,
-                            compared while a window is active and its rows are in.
-``inflight_b_reg``          The count of operations in flight, held inverted.
-``state_reg``               State codes at Hamming distance 3 or more, kept as
-                            written (``fsm_encoding`` none).
-==========================  ======================================================
+================================  ==================================================
+Copy                              Check
+================================  ==================================================
+``lkb_seq_twin``                  Program counter, doubling, table and window
+                                  counters held inverted and counted the other way,
+                                  with their own microcode port addressed by the
+                                  inverted counter. Both counters and both microcode
+                                  words are compared every cycle.
+``u_frame_mirror``                The frame of the running step: return address,
+                                  subroutine context, working slot of each chain,
+                                  window mode and window-active flag, held inverted
+                                  in ``lkb_seq_mirror`` and compared every cycle.
+                                  The twin takes the return address and the context
+                                  from the frame, so it cannot see them flip.
+``u_win_a``, ``u_win_b``          Two window decoders with their own rows and
+                                  counters, compared while a window is active and
+                                  its rows are in. The reads for the second decoder
+                                  take the kind and row index from a complemented
+                                  copy in ``lkb_seq_exp``.
+``desc_bad_reg``                  The prepared descriptor against the one the step
+                                  engine presents, which holds still until the
+                                  issue. The compare is registered, so an operation
+                                  issued in the cycle of a flip is flushed by the
+                                  alarm one cycle later.
+``inflight_b_reg``                The count of operations in flight, held inverted.
+``fl_veri_b_reg``, ``eq_b_reg``   The verification flag of each operation in flight
+                                  and the captured ``flag_eq``, held inverted and
+                                  compared while an operation is in flight. A
+                                  mismatch raises SEQ instead of VERIFY, because a
+                                  VERIFY ending is never rolled back.
+``state_reg``                     State codes at Hamming distance 3 or more, kept
+                                  as written (``fsm_encoding`` none).
+================================  ==================================================
 
-The working-slot choice, the subroutine context and the window mode are not
-duplicated. A flip there names a wrong slot or context, which the slot tags
-and residue checks catch, and the rollback restores them from the checkpoint.
+Every check but the checkpoint parity is evaluated while the job runs (states
+PREP, ISSUE and EREAD). A mismatch raises SEQ, and the retry of lkb_fmgr
+restores the step state from the checkpoint, which holds the whole frame and
+all the counters, and writes both copies from the restored values. For
+example, a flip of bit 2 of the chain 0 working slot in the window loop of a
+MODEXP would otherwise make the next squaring read the other slot of the
+ping-pong pair, whose tag is valid, and give a wrong result with no alarm.
+With the frame copy the flip raises SEQ with reason 9 in the next cycle, the
+operations in flight are flushed and issued again from the checkpoint, and
+the job ends with the right result.
+
+A state code with one flipped bit is one bit away from exactly one valid
+code, because the codes are at distance 3. Where no operation can be rolled
+back (IDLE, CHK, CLEAR, CLRW, OPEN and DONE) lkb_seq goes to that code in the
+next cycle instead of raising SEQ, because lkb_fmgr answers an alarm outside a
+job with a flush alone, and lkb_seq would then stay halted. The step of that
+state is one cycle late, so a completion may be pushed a cycle later. In PREP,
+ISSUE, EREAD and HALT a flip still raises SEQ, because a commit, retry or abort
+arriving in that cycle would otherwise be lost.
+
+The exponent reader counts its requests but not its returns. It is busy while
+requests are pending or in its return pipeline, so a flipped counter bit can
+cost some extra reads or lose a row, which the decoder compare then finds,
+but it cannot leave the reader busy for good.
 
 The SEQ alarm's detail field gives the reason in bits 15:12 and the program
 step in bits 6:0:
@@ -917,15 +965,57 @@ step in bits 6:0:
 ======  ===============================================================
 Reason  Cause
 ======  ===============================================================
-1       Counter copies differ, or the count of operations in flight
-2       Two flipped bits in a held word (lengths, identity, operation count)
+1       Counter copies differ, the count of operations in flight, or
+        the verification flags
+2       Two flipped bits in a held word (lengths, identity and status,
+        operation count)
 3       Window decoders differ
 4       Invalid state code
 5       Operation count at the end of the program
 6       Checkpoint parity on a rollback
 7       Commit chain differs from the oldest operation in flight
 8       Microcode words differ
+9       Frame copies differ
+10      Prepared descriptor differs from the step engine
 ======  ===============================================================
+
+One flipped bit in any lkb_seq register has the outcome below. The tests
+that flip each protected register are ``seq_frame``, ``seq_job``,
+``seq_issue`` and ``seq_state`` of ``make test-top-fault``.
+
+======================================  ==============================================
+Register                                Outcome of one flipped bit
+======================================  ==============================================
+``state_reg``                           SEQ (4) and rollback in PREP, ISSUE, EREAD
+                                        and HALT. Put right silently in the other
+                                        states, one cycle late.
+``pc_reg``, ``dbl_reg``, ``tab_reg``,   SEQ (1 or 8), rollback
+``win_reg`` and their twin copies
+Frame registers and their copy          SEQ (9), rollback
+``desc_reg``                            SEQ (10) if it lands before the issue,
+                                        rollback. No effect after the issue.
+``inflight_reg``, ``inflight_b_reg``    SEQ (1), rollback
+``fl_veri_reg``, ``eq_reg`` and         SEQ (1), rollback
+their copies
+``fl_chain_reg``                        SEQ (7) at the commit, rollback
+Held words, the identity copy           Corrected in place, no alarm
+Window rows, the reader's kind and      SEQ (3) when a digit in use differs,
+row index and their copies              rollback and the rows read again
+Reader counters and return pipeline     Extra reads of the same row, or a lost row
+                                        that the decoders then disagree on
+``ck0_reg``, ``ck1_reg`` and parity     No effect unless a rollback uses the
+                                        checkpoint before the next commit writes it.
+                                        Then SEQ (6), and the job ends with FAULT.
+``fl_mm_reg``, ``fl_hb_reg``,           Not checked. Can let an MM join, or an
+``fl_dst0_reg``, ``fl_dst1_reg``        exponent read start, where the rules forbid
+                                        it, or hold one back.
+``al_valid_reg``, ``al_reg``            A spurious alarm, recovered by its retry
+``phase_reg``                           Later jobs start one cycle later
+``cyc_reg``, ``mc0_reg``, ``mc1_reg``,  A wrong cycle count in the completion or in
+``mcv_reg``, ``mcy_reg``                the multiplication counter, nothing else
+``clr_seen_reg``, ``step_reg`` of       No effect
+``lkb_seq_len``
+======================================  ==============================================
 
 Fault manager (lkb_fmgr)
 ------------------------
