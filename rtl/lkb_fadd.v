@@ -46,7 +46,8 @@ module lkb_fadd (
     output wire [`LKB_RES_W-1:0] vec_high,
 
     output wire                    alarm_valid,
-    output wire [`LKB_ALARM_W-1:0] alarm
+    output wire [`LKB_ALARM_W-1:0] alarm,
+    output wire                    alarm_one
 );
 
   localparam W = `LKB_WORD_W;
@@ -446,7 +447,8 @@ module lkb_fadd (
       .done_arr(done_arr),
       .busy(out_busy),
       .alarm_valid(alarm_valid),
-      .alarm(alarm)
+      .alarm(alarm),
+      .alarm_one(alarm_one)
   );
 
   // N' engines, compared bit by bit

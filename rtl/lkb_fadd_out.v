@@ -65,7 +65,8 @@ module lkb_fadd_out (
     output wire busy,
 
     output wire                    alarm_valid,
-    output wire [`LKB_ALARM_W-1:0] alarm
+    output wire [`LKB_ALARM_W-1:0] alarm,
+    output wire                    alarm_one
 );
 
   localparam W = `LKB_WORD_W;
@@ -331,17 +332,27 @@ module lkb_fadd_out (
     end
   end
 
+  // Only the lane compare and parity of a result word belong to the chain of that word. The
+  // other errors come from control that both chains share.
+  reg alarm_one_reg;
+  wire word_error = chk_valid_reg && (chk_mismatch || chk_parity_error);
+  wire shared_error = (chk_valid_reg && (chk_extra_reg ||
+      (chk_zero_reg && (chk_sum_reg != {W{1'b0}})))) || ninv_error || clash || guard_error;
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       alarm_valid_reg <= 1'b0;
       alarm_reg <= {`LKB_ALARM_W{1'b0}};
+      alarm_one_reg <= 1'b0;
     end else begin
       alarm_valid_reg <= alarm_valid_next;
       alarm_reg <= alarm_next;
+      alarm_one_reg <= word_error && !shared_error;
     end
   end
 
   assign alarm_valid = alarm_valid_reg;
   assign alarm = alarm_reg;
+  assign alarm_one = alarm_one_reg;
 
 endmodule

@@ -1,9 +1,11 @@
 // Lakebed-PKA fault manager
 //
-// We track the operation in flight on each chain and commit it at a clean op_end. Any alarm
-// flushes the datapath and, once it is idle, the flushed operations are re-issued, a PE that
-// failed twice at the same place is retired first, or the job is aborted after its third
-// failure. Aborts are counted towards the lock, and every alarm and action goes into lkb_elog.
+// We track the operation in flight on each chain and commit them in issue order at a clean
+// op_end. An alarm that names one chain of two in flight lets that chain's operation run to its
+// op_end, drops it and re-issues it alone while the other chain goes on. Any other alarm flushes
+// the datapath and, once it is idle, the flushed operations are re-issued, a PE that failed twice
+// at the same place is retired first, or the job is aborted after its third failure. Aborts are
+// counted towards the lock, and every alarm and action goes into lkb_elog.
 
 `include "lkb_defs.vh"
 
@@ -16,10 +18,13 @@ module lkb_fmgr #(
     // Alarms
     input wire                    arr_alarm_valid,
     input wire [`LKB_ALARM_W-1:0] arr_alarm,
+    input wire                    arr_alarm_one,
     input wire                    fadd_alarm_valid,
     input wire [`LKB_ALARM_W-1:0] fadd_alarm,
+    input wire                    fadd_alarm_one,
     input wire                    resid_alarm_valid,
     input wire [`LKB_ALARM_W-1:0] resid_alarm,
+    input wire                    resid_alarm_one,
     input wire                    seq_alarm_valid,
     input wire [`LKB_ALARM_W-1:0] seq_alarm,
     input wire                    mem_alarm_valid,
@@ -41,6 +46,7 @@ module lkb_fmgr #(
     output wire                  op_retry,
     output wire                  op_abort,
     output wire                  commit_chain,
+    output wire                  retry_one,
     output wire                  dp_flush,
     output wire [    NUM_PE-1:0] retired_mask,
 
@@ -78,20 +84,40 @@ module lkb_fmgr #(
   localparam [2:0] RETIRE_LIMIT = (NUM_PE - 1 < 4) ? NUM_PE[2:0] - 3'd1 : 3'd4;
   localparam [NUM_PE-1:0] PE_ONE = 1;
 
-  localparam [1:0] ST_RUN = 2'd0;
-  localparam [1:0] ST_FLUSH = 2'd1;
-  localparam [1:0] ST_RETRY = 2'd2;
-  localparam [1:0] ST_LOCK = 2'd3;
+  // The longest operation, waiting behind another one, ends well inside this limit
+  localparam [11:0] DEAD_LIMIT = 12'd4095;
+
+  localparam [2:0] ST_RUN = 3'd0;
+  localparam [2:0] ST_FLUSH = 3'd1;
+  localparam [2:0] ST_RETRY = 3'd2;
+  localparam [2:0] ST_LOCK = 3'd3;
+  localparam [2:0] ST_CHAIN = 3'd4;
 
   // Control state
-  reg     [            1:0] state_reg;
-  reg     [            1:0] state_next;
+  reg     [            2:0] state_reg;
+  reg     [            2:0] state_next;
   reg     [            5:0] wait_reg;
   reg     [            5:0] wait_next;
   reg                       job_active_reg;
   reg                       job_active_next;
   reg     [            1:0] inflight_reg;
   reg     [            1:0] inflight_next;
+
+  // Issue order, commits held for the older operation, chain flush
+  reg                       oldest_reg;
+  reg                       oldest_next;
+  reg     [            1:0] held_reg;
+  reg     [            1:0] held_next;
+  reg     [            1:0] alone_reg;
+  reg     [            1:0] alone_next;
+  reg     [            1:0] reissue_reg;
+  reg     [            1:0] reissue_next;
+  reg                       drop_chain_reg;
+  reg                       drop_chain_next;
+  reg                       drop_end_reg;
+  reg                       drop_end_next;
+  reg     [           11:0] drop_wait_reg;
+  reg     [           11:0] drop_wait_next;
 
   // Per chain failure count and first alarm of the original attempt
   reg     [            3:0] fail_count_reg;
@@ -138,6 +164,8 @@ module lkb_fmgr #(
   reg                       op_abort_next;
   reg                       commit_chain_reg;
   reg                       commit_chain_next;
+  reg                       retry_one_reg;
+  reg                       retry_one_next;
   reg                       dp_flush_reg;
   reg                       dp_flush_next;
   reg                       sweep_req_reg;
@@ -172,7 +200,9 @@ module lkb_fmgr #(
 
   // Alarm inputs in priority order
   wire                      end_fail;
+  wire                      end_fail_other;
   wire    [    NUM_SRC-1:0] alarm_valid;
+  wire    [    NUM_SRC-1:0] alarm_one;
   wire    [ NUM_SRC*AW-1:0] alarm_all;
   wire    [         AW-1:0] end_fail_alarm;
   wire                      alarm_now;
@@ -205,20 +235,32 @@ module lkb_fmgr #(
   wire    [            7:0] abort_count_inc;
   wire                      lock_hit;
   wire                      resolve;
+  wire                      one_now;
+  wire                      one_chain;
+  wire                      chain_start;
+  wire                      chain_stay;
+  wire                      chain_plain;
+  wire                      chain_decide;
+  wire                      end_ok;
+  reg     [            1:0] commit_bits;
+  reg     [            1:0] keep;
 
   // Descriptor fields other than the chain are not needed here
   wire                      unused_desc;
   assign unused_desc = &{1'b0, op_desc[`LKB_OP_W-1:`LKB_OP_CHAIN+1], op_desc[`LKB_OP_CHAIN-1:0]};
 
-  // A failed end check with no alarm of its own still counts as a residue failure
+  // A failed end check with no alarm of its own still counts as a residue failure. The end of
+  // the operation that a chain flush drops is not one.
   assign end_fail = (state_reg == ST_RUN) && op_end && !op_end_ok &&
                     inflight_reg[op_end_chain] && !resid_alarm_valid;
+  assign end_fail_other = (state_reg == ST_CHAIN) && (op_end_chain != drop_chain_reg) && op_end &&
+                          !op_end_ok && inflight_reg[op_end_chain] && !resid_alarm_valid;
   assign end_fail_alarm = {`LKB_ASRC_RES_MUL, op_end_chain, {(AW - `LKB_ASRC_W - 1) {1'b0}}};
 
   assign alarm_valid = {
     mem_alarm_valid,
     seq_alarm_valid,
-    resid_alarm_valid | end_fail,
+    resid_alarm_valid | end_fail | end_fail_other,
     fadd_alarm_valid,
     arr_alarm_valid
   };
@@ -226,6 +268,11 @@ module lkb_fmgr #(
     mem_alarm, seq_alarm, resid_alarm_valid ? resid_alarm : end_fail_alarm, fadd_alarm, arr_alarm
   };
   assign alarm_now = (state_reg != ST_LOCK) && !zeroize_cmd && (|alarm_valid);
+
+  // Sources that can tie their alarm to the one chain it names
+  assign alarm_one = {
+    1'b0, 1'b0, resid_alarm_valid && resid_alarm_one, fadd_alarm_one, arr_alarm_one
+  };
 
   // First alarm of each chain this cycle
   always @* begin
@@ -252,6 +299,26 @@ module lkb_fmgr #(
       verify_now = 1'b0;
     end
   end
+
+  // Every alarm of this cycle names the same one chain
+  assign one_now = alarm_now && ((alarm_valid & ~alarm_one) == {NUM_SRC{1'b0}}) &&
+                   (fail_now[0] != fail_now[1]) && !verify_now;
+  assign one_chain = fail_now[1];
+
+  // A chain flush starts with two operations in flight and ends when the dropped one has
+  // reached op_end. More alarms of that chain before then belong to it.
+  assign chain_start = (state_reg == ST_RUN) && one_now && !event_open_reg && job_active_reg &&
+                       (inflight_reg == 2'b11) && !held_reg[one_chain] &&
+                       (reissue_reg == 2'b00) && !void_now;
+  assign chain_stay = !alarm_now || (one_now && (one_chain == drop_chain_reg) && !drop_end_reg);
+  assign chain_plain = job_active_reg && !event_verify_reg && !(|over_limit) && !(|need_retire);
+  assign end_ok = op_end && op_end_ok && inflight_reg[op_end_chain] &&
+                  !reissue_reg[op_end_chain] && !fail_now[op_end_chain] &&
+                  !((state_reg == ST_CHAIN) && (op_end_chain == drop_chain_reg));
+
+  // A commit due in the same cycle goes first, so that no retry meets a commit
+  assign chain_decide = (state_reg == ST_CHAIN) && drop_end_reg && !alarm_now && !void_now &&
+                        chain_plain && !end_ok && !held_reg[oldest_reg];
 
   // Retry policy
   assign issue_chain = op_desc[`LKB_OP_CHAIN];
@@ -297,7 +364,8 @@ module lkb_fmgr #(
   assign lock_hit = abort_count_inc >= abort_thresh;
 
   // Events resolved this cycle give their alarms a new event id
-  assign resolve = (decide || (event_open_reg && (void_now || state_reg == ST_LOCK)));
+  assign resolve = (decide || chain_decide ||
+                    (event_open_reg && (void_now || state_reg == ST_LOCK)));
 
   always @* begin
     c                       = 0;
@@ -305,6 +373,16 @@ module lkb_fmgr #(
     wait_next               = wait_reg;
     job_active_next         = job_active_reg;
     inflight_next           = inflight_reg;
+    oldest_next             = oldest_reg;
+    held_next               = held_reg;
+    alone_next              = alone_reg;
+    reissue_next            = reissue_reg;
+    drop_chain_next         = drop_chain_reg;
+    drop_end_next           = drop_end_reg;
+    drop_wait_next          = drop_wait_reg;
+    retry_one_next          = 1'b0;
+    commit_bits             = 2'b00;
+    keep                    = 2'b00;
     fail_count_next         = fail_count_reg;
     orig_pe_src_next        = orig_pe_src_reg;
     orig_pe_next            = orig_pe_reg;
@@ -358,24 +436,80 @@ module lkb_fmgr #(
     if (job_start || job_end || sweep_busy) begin
       job_active_next  = job_start && !sweep_busy;
       inflight_next    = 2'b00;
+      held_next        = 2'b00;
+      alone_next       = 2'b00;
+      reissue_next     = 2'b00;
       fail_count_next  = 4'd0;
       orig_pe_src_next = 2'b00;
     end
 
-    if (op_issue) inflight_next[issue_chain] = 1'b1;
+    if (op_issue) begin
+      inflight_next[issue_chain] = 1'b1;
+      reissue_next[issue_chain]  = 1'b0;
+    end
 
     case (state_reg)
-      ST_RUN: begin
-        if (alarm_now || event_open_reg) begin
+      ST_RUN, ST_CHAIN: begin
+        if (state_reg == ST_CHAIN) begin
+          if (drop_wait_reg != DEAD_LIMIT) drop_wait_next = drop_wait_reg + 12'd1;
+          if (op_end && op_end_chain == drop_chain_reg) drop_end_next = 1'b1;
+        end
+
+        // Alarms that a chain flush cannot take flush the datapath
+        if ((state_reg == ST_RUN) ? (alarm_now || event_open_reg) && !chain_start :
+            !chain_stay || drop_wait_reg == DEAD_LIMIT || !job_active_reg ||
+            (drop_end_reg && !alarm_now && !chain_plain)) begin
           dp_flush_next = 1'b1;
           wait_next     = 6'd0;
+          held_next     = 2'b00;
+          alone_next    = 2'b00;
           state_next    = ST_FLUSH;
-        end else if (op_end && op_end_ok && inflight_reg[op_end_chain]) begin
-          op_commit_next    = 1'b1;
-          commit_chain_next = op_end_chain;
-          inflight_next[op_end_chain] = 1'b0;
-          fail_count_next[op_end_chain*2+:2] = 2'd0;
-          orig_pe_src_next[op_end_chain] = 1'b0;
+        end else begin
+          if (chain_start) begin
+            drop_chain_next       = one_chain;
+            alone_next[one_chain] = 1'b1;
+            drop_end_next         = op_end && (op_end_chain == one_chain);
+            drop_wait_next        = 12'd0;
+            state_next            = ST_CHAIN;
+          end
+
+          // Commits in issue order; a younger operation that ends first waits
+          if (end_ok) begin
+            if (oldest_reg == op_end_chain || !(alone_reg[!op_end_chain] ||
+                                                 (chain_start && one_chain != op_end_chain))) begin
+              op_commit_next    = 1'b1;
+              commit_chain_next = op_end_chain;
+            end else begin
+              held_next[op_end_chain] = 1'b1;
+            end
+          end else if (held_reg[oldest_reg]) begin
+            op_commit_next        = 1'b1;
+            commit_chain_next     = oldest_reg;
+            held_next[oldest_reg] = 1'b0;
+          end
+          if (op_commit_next) begin
+            alone_next[commit_chain_next]           = 1'b0;
+            commit_bits[commit_chain_next]          = 1'b1;
+            inflight_next[commit_chain_next]        = 1'b0;
+            fail_count_next[commit_chain_next*2+:2] = 2'd0;
+            orig_pe_src_next[commit_chain_next]     = 1'b0;
+          end
+
+          // The dropped operation has ended: re-issue it alone
+          if (chain_decide) begin
+            patch_fixed_next                     = 1'b0;
+            state_next                           = ST_RUN;
+            op_retry_next                        = 1'b1;
+            retry_one_next                       = 1'b1;
+            reissue_next[drop_chain_reg]         = 1'b1;
+            commit_chain_next                    = drop_chain_reg;
+            fail_count_next[drop_chain_reg*2+:2] = fail_count_reg[drop_chain_reg*2+:2] + 2'd1;
+            if (fail_count_reg[drop_chain_reg*2+:2] == 2'd0) begin
+              orig_pe_src_next[drop_chain_reg]      = event_pe_src_reg[drop_chain_reg];
+              orig_pe_next[drop_chain_reg*PW+:PW]   = event_pe_reg[drop_chain_reg*PW+:PW];
+              orig_word_next[drop_chain_reg*WW+:WW] = event_word_reg[drop_chain_reg*WW+:WW];
+            end
+          end
         end
       end
 
@@ -387,7 +521,10 @@ module lkb_fmgr #(
           dp_flush_next = 1'b1;
           wait_next     = 6'd0;
         end else if (decide) begin
-          state_next = ST_RUN;
+          state_next   = ST_RUN;
+          held_next    = 2'b00;
+          alone_next   = 2'b00;
+          reissue_next = 2'b00;
           if (!job_active_reg) begin
             patch_action_next = `LKB_ACT_FLUSH;
             inflight_next     = 2'b00;
@@ -455,8 +592,12 @@ module lkb_fmgr #(
       stage_extra_next        = 1'b1;
       stage_extra_action_next = `LKB_ACT_FLUSH;
       op_retry_next           = 1'b0;
+      retry_one_next          = 1'b0;
       job_active_next         = 1'b0;
       inflight_next           = 2'b00;
+      held_next               = 2'b00;
+      alone_next              = 2'b00;
+      reissue_next            = 2'b00;
       fail_count_next         = 4'd0;
       orig_pe_src_next        = 2'b00;
       event_open_next         = 1'b0;
@@ -464,6 +605,13 @@ module lkb_fmgr #(
       event_verify_next       = 1'b0;
       if (state_reg != ST_LOCK) state_next = ST_RUN;
     end
+
+    // The oldest operation still in flight, or the one issued into an empty datapath
+    keep = inflight_reg & ~commit_bits & inflight_next;
+    if (keep == 2'b01) oldest_next = 1'b0;
+    else if (keep == 2'b10) oldest_next = 1'b1;
+    else if (keep == 2'b00 && inflight_next == 2'b01) oldest_next = 1'b0;
+    else if (keep == 2'b00 && inflight_next == 2'b10) oldest_next = 1'b1;
   end
 
   always @* begin
@@ -476,6 +624,14 @@ module lkb_fmgr #(
       wait_reg               <= 6'd0;
       job_active_reg         <= 1'b0;
       inflight_reg           <= 2'b00;
+      oldest_reg             <= 1'b0;
+      held_reg               <= 2'b00;
+      alone_reg              <= 2'b00;
+      reissue_reg            <= 2'b00;
+      drop_chain_reg         <= 1'b0;
+      drop_end_reg           <= 1'b0;
+      drop_wait_reg          <= 12'd0;
+      retry_one_reg          <= 1'b0;
       fail_count_reg         <= 4'd0;
       orig_pe_src_reg        <= 2'b00;
       orig_pe_reg            <= {(2 * PW) {1'b0}};
@@ -516,6 +672,14 @@ module lkb_fmgr #(
       wait_reg               <= wait_next;
       job_active_reg         <= job_active_next;
       inflight_reg           <= inflight_next;
+      oldest_reg             <= oldest_next;
+      held_reg               <= held_next;
+      alone_reg              <= alone_next;
+      reissue_reg            <= reissue_next;
+      drop_chain_reg         <= drop_chain_next;
+      drop_end_reg           <= drop_end_next;
+      drop_wait_reg          <= drop_wait_next;
+      retry_one_reg          <= retry_one_next;
       fail_count_reg         <= fail_count_next;
       orig_pe_src_reg        <= orig_pe_src_next;
       orig_pe_reg            <= orig_pe_next;
@@ -558,6 +722,7 @@ module lkb_fmgr #(
   assign op_retry     = op_retry_reg;
   assign op_abort     = op_abort_reg;
   assign commit_chain = commit_chain_reg;
+  assign retry_one    = retry_one_reg;
   assign dp_flush     = dp_flush_reg;
   assign retired_mask = retired_mask_reg;
   assign sweep_req    = sweep_req_reg;

@@ -41,7 +41,8 @@ module lkb_mmarray #(
     output wire [   `LKB_WORD_W-1:0] qf_data,
     output wire                      qf_chain,
     output wire                      alarm_valid,
-    output wire [  `LKB_ALARM_W-1:0] alarm
+    output wire [  `LKB_ALARM_W-1:0] alarm,
+    output wire                      alarm_one
 );
 
   localparam WW = `LKB_WORD_W;
@@ -725,13 +726,42 @@ module lkb_mmarray #(
     end
   end
 
+  // An alarm belongs to one chain only when every error of the cycle comes from PEs that ran a
+  // pass of that chain in the two cycles before, which the errors report on. A PE between passes
+  // forwards operand words of either chain under the chain of its last pass, and any other
+  // source may be shared.
+  reg [NUM_PE-1:0] busy_d1_reg;
+  reg [NUM_PE-1:0] busy_d2_reg;
+  reg [NUM_PE-1:0] chain_d1_reg;
+  wire [NUM_PE-1:0] pe_err_any = pe_err_csa | pe_err_reg | pe_err_qadd | pe_err_pass;
+  wire [NUM_PE-1:0] pe_err_loose = pe_err_any &
+      ~(busy_d1_reg & busy_d2_reg & ~(chain_d1_reg ^ slot_chain_reg));
+  wire one_pe_chain = !((|(pe_err_any & slot_chain_reg)) && (|(pe_err_any & ~slot_chain_reg)));
+  wire other_err = ring_par_err || bypass_link_err || feed_par_err || (|sc_feed_err) ||
+      bypass_op_err || fix_par_err || pe_fix_err || (|sc_ctl_err) || pe_ctl_err || array_ctl_err;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_d1_reg  <= {NUM_PE{1'b0}};
+      busy_d2_reg  <= {NUM_PE{1'b0}};
+      chain_d1_reg <= {NUM_PE{1'b0}};
+    end else begin
+      busy_d1_reg  <= pe_busy;
+      busy_d2_reg  <= busy_d1_reg;
+      chain_d1_reg <= slot_chain_reg;
+    end
+  end
+
   reg alarm_valid_reg;
   reg [`LKB_ALARM_W-1:0] alarm_reg;
+  reg alarm_one_reg;
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       alarm_valid_reg <= 1'b0;
       alarm_reg       <= {`LKB_ALARM_W{1'b0}};
+      alarm_one_reg   <= 1'b0;
     end else begin
+      alarm_one_reg <= pe_hit && !(|pe_err_loose) && one_pe_chain && !other_err;
       alarm_valid_reg <= busy_any && (src_sel != `LKB_ASRC_NONE);
       alarm_reg <= {
         src_sel,
@@ -763,5 +793,6 @@ module lkb_mmarray #(
   assign qf_chain = qf_chain_reg;
   assign alarm_valid = alarm_valid_reg;
   assign alarm = alarm_reg;
+  assign alarm_one = alarm_one_reg;
 
 endmodule

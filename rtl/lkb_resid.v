@@ -62,7 +62,8 @@ module lkb_resid (
     input wire commit_chain,
 
     output wire                    alarm_valid,
-    output wire [`LKB_ALARM_W-1:0] alarm
+    output wire [`LKB_ALARM_W-1:0] alarm,
+    output wire                    alarm_one
 );
 
   localparam RW = `LKB_RES_W;
@@ -572,18 +573,25 @@ module lkb_resid (
     end
   end
 
+  // The end check names its operation. A tag failure may come from a shared bank or address
+  // select, so it does not.
+  reg alarm_one_reg;
+
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       alarm_valid_reg <= 1'b0;
       alarm_reg <= {`LKB_ALARM_W{1'b0}};
+      alarm_one_reg <= 1'b0;
     end else begin
       alarm_valid_reg <= alarm_valid_next;
       alarm_reg <= alarm_next;
+      alarm_one_reg <= end1_mul_fail && !(|port_fail);
     end
   end
 
   assign alarm_valid = alarm_valid_reg;
   assign alarm = alarm_reg;
+  assign alarm_one = alarm_one_reg;
 
   assign idle = (drain_reg == 3'd0) && !end1_valid_reg && !end2_valid_reg && !iss_valid_reg;
 

@@ -4,7 +4,8 @@
 // step engine in lkb_seq_step runs ahead of the datapath, so the next operation is
 // ready when its predecessor commits and goes out in the cycle after. An MM may join
 // an MM of the other chain in flight, and every commit, retry and abort is followed
-// here in issue order.
+// here in issue order. A retry of one chain alone issues that chain's operation again
+// from its saved descriptor and leaves the step engine where it is.
 
 `include "lkb_defs.vh"
 
@@ -45,6 +46,7 @@ module lkb_seq #(
     input  wire                 op_retry,
     input  wire                 op_abort,
     input  wire                 commit_chain,
+    input  wire                 retry_one,
     input  wire                 stop,
     output wire                 tags_clear,
     output wire                 job_start,
@@ -120,6 +122,13 @@ module lkb_seq #(
   reg [1:0] fl_hb_reg;
   reg [5:0] fl_dst0_reg;
   reg [5:0] fl_dst1_reg;
+
+  // Descriptors in flight with parity, for a retry of one chain
+  reg [`LKB_OP_W-1:0] fl_desc0_reg;
+  reg [`LKB_OP_W-1:0] fl_desc1_reg;
+  reg [1:0] fl_dpar_reg;
+  reg again_reg;
+  reg again_sel_reg;
 
   // Counters, flags and outputs
   reg [`LKB_CYC_W-1:0] cyc_reg;
@@ -249,6 +258,9 @@ module lkb_seq #(
   wire issue_go;
   wire commit_go;
   wire rollback;
+  wire again_go;
+  wire again_bad;
+  wire again_hit;
   wire step_load = (state_reg == S_CHK) && len_ready && len_valid;
 
   lkb_seq_step u_step (
@@ -318,15 +330,27 @@ module lkb_seq #(
   wire join_ok = (inflight_reg == 2'd1) && nxt_mm && fl_mm_reg[0] &&
       (nxt_chain != fl_chain_reg[0]) && (nxt_a[`LKB_OPND_SLOT] != fl_dst0_reg) &&
       (nxt_b[`LKB_OPND_SLOT] != fl_dst0_reg);
-  assign issue_go = (state_reg == S_ISSUE) && !stop && !op_retry && !op_abort &&
+  assign issue_go = (state_reg == S_ISSUE) && !stop && !op_retry && !op_abort && !again_reg &&
       (nxt_arr ? arr_ready : fadd_ready) && ((inflight_reg == 2'd0) || join_ok);
   assign commit_go = op_commit && (inflight_reg != 2'd0) && running;
-  assign rollback = op_retry && (state_reg != S_IDLE) && (state_reg != S_CHK) &&
+  assign rollback = op_retry && !retry_one && (state_reg != S_IDLE) && (state_reg != S_CHK) &&
       (state_reg != S_CLEAR) && (state_reg != S_CLRW) && (state_reg != S_OPEN) &&
       (state_reg != S_DONE);
 
+  // Retry of one chain: its operation goes again while the other one stays in flight
+  wire [`LKB_OP_W-1:0] again_desc = again_sel_reg ? fl_desc1_reg : fl_desc0_reg;
+  wire again_par = again_sel_reg ? fl_dpar_reg[1] : fl_dpar_reg[0];
+  wire [3:0] again_code = again_desc[`LKB_OP_CODE];
+  wire again_arr = (again_code == `LKB_OP_MM) || (again_code == `LKB_OP_PROD) ||
+      (again_code == `LKB_OP_PRODNT);
+  assign again_hit = ((inflight_reg != 2'd0) && (fl_chain_reg[0] == commit_chain)) ||
+      ((inflight_reg == 2'd2) && (fl_chain_reg[1] == commit_chain));
+  assign again_bad = again_reg && ((^again_desc) != again_par);
+  assign again_go = again_reg && running && !stop && !op_retry && !op_abort && !again_bad &&
+      (again_arr ? arr_ready : fadd_ready);
+
   // Exponent reads never meet an operation on HB
-  assign exp_allow = !stop && !(issue_go && nxt_hb) &&
+  assign exp_allow = !stop && !(issue_go && nxt_hb) && !again_reg &&
       !((inflight_reg != 2'd0) && fl_hb_reg[0]) && !((inflight_reg == 2'd2) && fl_hb_reg[1]);
 
   // Next state
@@ -450,6 +474,17 @@ module lkb_seq #(
       end
     end
 
+    // A retry of one chain must name an operation in flight, and its saved descriptor
+    // must still hold its parity
+    if (op_retry && retry_one && running && !op_abort && !again_hit) begin
+      al_fire = 1'b1;
+      al_why  = AR_CHAIN;
+    end
+    if (again_bad && running) begin
+      al_fire = 1'b1;
+      al_why  = AR_CKPT;
+    end
+
     // Duplicate and state checks
     if (!state_ok) begin
       al_fire = 1'b1;
@@ -492,6 +527,11 @@ module lkb_seq #(
       fl_hb_reg      <= 2'd0;
       fl_dst0_reg    <= 6'd0;
       fl_dst1_reg    <= 6'd0;
+      fl_desc0_reg   <= {`LKB_OP_W{1'b0}};
+      fl_desc1_reg   <= {`LKB_OP_W{1'b0}};
+      fl_dpar_reg    <= 2'd0;
+      again_reg      <= 1'b0;
+      again_sel_reg  <= 1'b0;
       cyc_reg        <= {`LKB_CYC_W{1'b0}};
       mc0_reg        <= {`LKB_CYC_W{1'b0}};
       mc1_reg        <= {`LKB_CYC_W{1'b0}};
@@ -522,6 +562,8 @@ module lkb_seq #(
           fl_veri_reg[0]  <= fl_veri_reg[1];
           fl_hb_reg[0]    <= fl_hb_reg[1];
           fl_dst0_reg     <= fl_dst1_reg;
+          fl_desc0_reg    <= fl_desc1_reg;
+          fl_dpar_reg[0]  <= fl_dpar_reg[1];
         end
         if (issue_go && ((inflight_reg == 2'd0) || commit_go)) begin
           fl_chain_reg[0] <= nxt_chain;
@@ -529,26 +571,43 @@ module lkb_seq #(
           fl_veri_reg[0]  <= step_verify;
           fl_hb_reg[0]    <= nxt_hb;
           fl_dst0_reg     <= nxt_d[`LKB_OPND_SLOT];
+          fl_desc0_reg    <= desc_reg;
+          fl_dpar_reg[0]  <= ^desc_reg;
         end else if (issue_go) begin
           fl_chain_reg[1] <= nxt_chain;
           fl_mm_reg[1]    <= nxt_mm;
           fl_veri_reg[1]  <= step_verify;
           fl_hb_reg[1]    <= nxt_hb;
           fl_dst1_reg     <= nxt_d[`LKB_OPND_SLOT];
+          fl_desc1_reg    <= desc_reg;
+          fl_dpar_reg[1]  <= ^desc_reg;
         end
+      end
+
+      // Retry of one chain, held until the datapath takes it. A commit of the older
+      // operation moves the saved one to the front.
+      if (rollback || !running || stop || op_abort || again_go || again_bad) begin
+        again_reg <= 1'b0;
+      end else if (op_retry && retry_one && again_hit) begin
+        again_reg <= 1'b1;
+      end
+      if (op_retry && retry_one) begin
+        again_sel_reg <= !((inflight_reg != 2'd0) && (fl_chain_reg[0] == commit_chain));
+      end else if (commit_go) begin
+        again_sel_reg <= 1'b0;
       end
 
       // Job and multiplication cycle counters
       if (take) cyc_reg <= {{(`LKB_CYC_W - 1) {1'b0}}, 1'b1};
       else cyc_reg <= cyc_reg + 1'b1;
-      if (issue_go && !nxt_chain) mc0_reg <= {{(`LKB_CYC_W - 1) {1'b0}}, 1'b1};
+      if (op_issue && !op_desc[`LKB_OP_CHAIN]) mc0_reg <= {{(`LKB_CYC_W - 1) {1'b0}}, 1'b1};
       else mc0_reg <= mc0_reg + 1'b1;
-      if (issue_go && nxt_chain) mc1_reg <= {{(`LKB_CYC_W - 1) {1'b0}}, 1'b1};
+      if (op_issue && op_desc[`LKB_OP_CHAIN]) mc1_reg <= {{(`LKB_CYC_W - 1) {1'b0}}, 1'b1};
       else mc1_reg <= mc1_reg + 1'b1;
       mcv_reg <= commit_go && fl_mm_reg[0] && !op_abort && !op_retry && !stop;
       mcy_reg <= fl_chain_reg[0] ? mc1_reg : mc0_reg;
 
-      if (issue_go) eq_reg <= 1'b0;
+      if (op_issue) eq_reg <= 1'b0;
       else if (fadd_done) eq_reg <= flag_eq;
 
       clr_seen_reg <= (state_reg == S_CLRW);
@@ -584,8 +643,8 @@ module lkb_seq #(
   assign mul_cyc_valid = mcv_reg;
   assign mul_cyc = mcy_reg;
 
-  assign op_issue = issue_go;
-  assign op_desc = desc_reg;
+  assign op_issue = issue_go || again_go;
+  assign op_desc = again_go ? again_desc : desc_reg;
 
   assign rd_bank = `LKB_BANK_HB;
   assign rd_side = {1'b0, `LKB_SLOT_HB, 1'b1, 1'b1, 2'b11};

@@ -163,6 +163,10 @@ module lkb_top #(
   wire                        op_retry;
   wire                        op_abort;
   wire                        commit_chain;
+  wire                        retry_one;
+  wire                        arr_alarm_one;
+  wire                        fadd_alarm_one;
+  wire                        resid_alarm_one;
   wire                        seq_stop;
   wire                        tags_clear;
   wire                        job_start;
@@ -373,6 +377,7 @@ module lkb_top #(
       .op_retry     (op_retry),
       .op_abort     (op_abort),
       .commit_chain (commit_chain),
+      .retry_one    (retry_one),
       .stop         (seq_stop),
       .tags_clear   (tags_clear),
       .job_start    (job_start),
@@ -425,7 +430,8 @@ module lkb_top #(
       .qf_data     (qf_data),
       .qf_chain    (qf_chain),
       .alarm_valid (arr_alarm_valid),
-      .alarm       (arr_alarm)
+      .alarm       (arr_alarm),
+      .alarm_one   (arr_alarm_one)
   );
 
   lkb_fadd u_fadd (
@@ -460,7 +466,8 @@ module lkb_top #(
       .vec_branch (vec_branch),
       .vec_high   (vec_high),
       .alarm_valid(fadd_alarm_valid),
-      .alarm      (fadd_alarm)
+      .alarm      (fadd_alarm),
+      .alarm_one  (fadd_alarm_one)
   );
 
   lkb_resid u_resid (
@@ -499,7 +506,8 @@ module lkb_top #(
       .commit      (op_commit),
       .commit_chain(commit_chain),
       .alarm_valid (resid_alarm_valid),
-      .alarm       (resid_alarm)
+      .alarm       (resid_alarm),
+      .alarm_one   (resid_alarm_one)
   );
 
   lkb_fmgr #(
@@ -509,10 +517,13 @@ module lkb_top #(
       .rst_n            (rst_n),
       .arr_alarm_valid  (arr_alarm_valid),
       .arr_alarm        (arr_alarm),
+      .arr_alarm_one    (arr_alarm_one),
       .fadd_alarm_valid (fadd_alarm_valid),
       .fadd_alarm       (fadd_alarm),
+      .fadd_alarm_one   (fadd_alarm_one),
       .resid_alarm_valid(resid_alarm_valid),
       .resid_alarm      (resid_alarm),
+      .resid_alarm_one  (resid_alarm_one),
       .seq_alarm_valid  (seq_alarm_valid),
       .seq_alarm        (seq_alarm),
       .mem_alarm_valid  (mem_alarm_valid),
@@ -532,6 +543,7 @@ module lkb_top #(
       .op_retry         (op_retry),
       .op_abort         (op_abort),
       .commit_chain     (commit_chain),
+      .retry_one        (retry_one),
       .dp_flush         (dp_flush),
       .retired_mask     (retired_mask),
       .zeroize_cmd      (zeroize_cmd),

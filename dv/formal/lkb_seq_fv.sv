@@ -72,6 +72,7 @@ module lkb_seq_fv (
       .op_retry     (op_retry),
       .op_abort     (op_abort),
       .commit_chain (commit_chain),
+      .retry_one    (1'b0),
       .stop         (stop),
       .tags_clear   (),
       .job_start    (),

@@ -29,6 +29,7 @@ module lkb_fmgr_chk #(
     input wire              op_retry,
     input wire              op_abort,
     input wire              commit_chain,
+    input wire              retry_one,
     input wire              dp_flush,
     input wire [NUM_PE-1:0] retired_mask,
     input wire              zeroize_cmd,
@@ -48,6 +49,7 @@ module lkb_fmgr_chk #(
   logic [1:0] alarm_since_issue;
   logic [5:0] flush_age;
   logic       all_idle;
+  logic [1:0] ended_ok;
 
   assign all_idle = arr_idle && fadd_idle && resid_idle;
 
@@ -71,6 +73,19 @@ module lkb_fmgr_chk #(
     end
   end
 
+  // Chains whose operation ended clean since its issue and has not committed yet
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ended_ok <= 2'b00;
+    end else begin
+      for (int c = 0; c < 2; c++) begin
+        if (op_issue && issue_chain == c[0]) ended_ok[c] <= 1'b0;
+        else if (op_end && op_end_ok && op_end_chain == c[0]) ended_ok[c] <= 1'b1;
+        else if ((op_commit && commit_chain == c[0]) || dp_flush) ended_ok[c] <= 1'b0;
+      end
+    end
+  end
+
   // Cycles since the last flush without the datapath idle
   always_ff @(posedge clk) begin
     if (!rst_n) flush_age <= 6'd0;
@@ -87,14 +102,17 @@ module lkb_fmgr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) op_commit |-> !alarm_since_issue[commit_chain]);
 
   a_commit_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) op_commit |-> $past(
-      op_end && op_end_ok
-  ) && $past(
-      op_end_chain
-  ) == commit_chain);
+  assert property (@(posedge clk) disable iff (!rst_n) op_commit |-> ended_ok[commit_chain]);
 
   a_retry_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(op_retry && op_abort));
+
+  // A retry of one chain goes without a flush and retires no PE
+  a_retry_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retry_one |-> op_retry && !dp_flush && !$changed(
+      retired_mask
+  ));
 
   // Retirement
   a_retire_limit :
@@ -173,6 +191,7 @@ bind lkb_fmgr lkb_fmgr_chk #(
     .op_retry         (op_retry),
     .op_abort         (op_abort),
     .commit_chain     (commit_chain),
+    .retry_one        (retry_one),
     .dp_flush         (dp_flush),
     .retired_mask     (retired_mask),
     .zeroize_cmd      (zeroize_cmd),

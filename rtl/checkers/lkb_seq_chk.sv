@@ -27,22 +27,32 @@ module lkb_seq_chk (
     input wire                   fadd_ready,
     input wire                   op_commit,
     input wire                   op_retry,
+    input wire                   retry_one,
     input wire                   op_abort,
     input wire                   rd_req,
     input wire                   clr_req,
     input wire                   alarm_valid
 );
 
-  // Operations in flight, from issue to commit, retry or abort
+  // Operations in flight, from issue to commit, retry or abort. After a retry of one
+  // chain the next issue is that operation again and stays in its place.
   reg [1:0] inflight_reg;
   reg alarmed_reg;
+  reg again_reg;
+  wire again = op_issue && again_reg;
+  wire fresh = op_issue && !again_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       inflight_reg <= 2'd0;
       alarmed_reg  <= 1'b0;
+      again_reg    <= 1'b0;
     end else begin
-      if (op_retry || op_abort || alarm_valid || stop || !busy) inflight_reg <= 2'd0;
-      else inflight_reg <= inflight_reg + {1'b0, op_issue} - {1'b0, op_commit};
+      if ((op_retry && !retry_one) || op_abort || alarm_valid || stop || !busy) again_reg <= 1'b0;
+      else if (op_retry && retry_one) again_reg <= 1'b1;
+      else if (op_issue) again_reg <= 1'b0;
+      if ((op_retry && !retry_one) || op_abort || alarm_valid || stop || !busy)
+        inflight_reg <= 2'd0;
+      else inflight_reg <= inflight_reg + {1'b0, fresh} - {1'b0, op_commit};
       if (job_start) alarmed_reg <= 1'b0;
       else if (alarm_valid) alarmed_reg <= 1'b1;
     end
@@ -70,10 +80,10 @@ module lkb_seq_chk (
         first_mm_reg    <= second_mm_reg;
         first_chain_reg <= second_chain_reg;
       end
-      if (op_issue && ((inflight_reg == 2'd0) || op_commit)) begin
+      if (fresh && ((inflight_reg == 2'd0) || op_commit)) begin
         first_mm_reg    <= (code == `LKB_OP_MM);
         first_chain_reg <= op_chain;
-      end else if (op_issue) begin
+      end else if (fresh) begin
         second_mm_reg    <= (code == `LKB_OP_MM);
         second_chain_reg <= op_chain;
       end
@@ -106,8 +116,8 @@ module lkb_seq_chk (
       out_checked_reg <= 1'b0;
     end else begin
       if (op_commit) kind_first_reg <= kind_second_reg;
-      if (op_issue && ((inflight_reg == 2'd0) || op_commit)) kind_first_reg <= issue_kind;
-      else if (op_issue) kind_second_reg <= issue_kind;
+      if (fresh && ((inflight_reg == 2'd0) || op_commit)) kind_first_reg <= issue_kind;
+      else if (fresh) kind_second_reg <= issue_kind;
 
       if (job_start) begin
         out_written_reg <= 1'b0;
@@ -157,10 +167,12 @@ module lkb_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       op_issue |-> (is_array ? arr_ready : fadd_ready));
   a_two_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) op_issue |-> inflight_reg < 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) fresh |-> inflight_reg < 2'd2);
+  a_again_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) again |-> inflight_reg != 2'd0);
   a_pair_second :
   assert property (@(posedge clk) disable iff (!rst_n)
-      op_issue && (inflight_reg != 2'd0) && !op_commit |->
+      fresh && (inflight_reg != 2'd0) && !op_commit |->
       (code == `LKB_OP_MM) && first_mm_reg && (op_chain != first_chain_reg));
   a_issue_busy :
   assert property (@(posedge clk) disable iff (!rst_n) op_issue |-> busy);
@@ -226,6 +238,7 @@ bind lkb_seq lkb_seq_chk u_seq_chk (
     .fadd_ready (fadd_ready),
     .op_commit  (op_commit),
     .op_retry   (op_retry),
+    .retry_one  (retry_one),
     .op_abort   (op_abort),
     .rd_req     (rd_req),
     .clr_req    (clr_req),

@@ -10,6 +10,7 @@ interface lkb_fmgr_if #(
   logic                    rst_n;
   logic [             4:0] alarm_valid;
   logic [`LKB_ALARM_W-1:0] alarm           [5];
+  logic [             2:0] alarm_one;
   logic                    op_issue;
   logic [   `LKB_OP_W-1:0] op_desc;
   logic                    op_end;
@@ -25,6 +26,7 @@ interface lkb_fmgr_if #(
   logic                    op_retry;
   logic                    op_abort;
   logic                    commit_chain;
+  logic                    retry_one;
   logic                    dp_flush;
   logic [      NUM_PE-1:0] retired_mask;
   logic                    zeroize_cmd;

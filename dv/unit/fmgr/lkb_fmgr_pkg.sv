@@ -33,7 +33,8 @@ package lkb_fmgr_pkg;
     EV_FLUSH,
     EV_SWEEP,
     EV_STOP,
-    EV_CANCEL
+    EV_CANCEL,
+    EV_AGAIN
   } ev_kind_e;
 
   typedef struct {
@@ -66,6 +67,7 @@ package lkb_fmgr_pkg;
       EV_FLUSH:  return "FLUSH";
       EV_SWEEP:  return "SWEEP";
       EV_STOP:   return "STOP";
+      EV_AGAIN:  return "AGAIN";
       default:   return "CANCEL";
     endcase
   endfunction
@@ -167,6 +169,17 @@ package lkb_fmgr_pkg;
       add_mark(`LKB_ACT_FLUSH);
       clear_job();
       job_active = 0;
+    endfunction
+
+    // Retry of one chain alone: its alarms are logged as RETRY and count as its failure
+    function void chain_retry(alarm_t al[$], bit chain);
+      foreach (al[i]) add_log(al[i], `LKB_ACT_RETRY);
+      if (fails[chain] == 0) begin
+        orig_valid[chain] = is_pe(al[0].src);
+        orig[chain] = al[0];
+      end
+      fails[chain]++;
+      expect_ev(EV_AGAIN, chain);
     endfunction
 
     // One failure event: every alarm from the first one until the decision, in log order.
@@ -322,7 +335,7 @@ package lkb_fmgr_pkg;
       was_idle = vif.arr_idle && vif.fadd_idle && vif.resid_idle;
       if (vif.rst_n === 1'b1) begin
         if (vif.op_commit) record(EV_COMMIT, vif.commit_chain);
-        if (vif.op_retry) record(EV_RETRY, vif.commit_chain);
+        if (vif.op_retry) record(vif.retry_one ? EV_AGAIN : EV_RETRY, vif.commit_chain);
         if (vif.op_abort) record(EV_ABORT, vif.commit_chain);
         if (vif.dp_flush) record(EV_FLUSH, 0);
         if (vif.sweep_req) record(EV_SWEEP, 0);
@@ -361,6 +374,7 @@ package lkb_fmgr_pkg;
 
     task automatic clear_inputs();
       vif.alarm_valid = 0;
+      vif.alarm_one   = 0;
       foreach (vif.alarm[i]) vif.alarm[i] = 0;
       vif.op_issue     = 0;
       vif.op_desc      = 0;
@@ -466,6 +480,13 @@ package lkb_fmgr_pkg;
       vif.alarm_valid = 0;
     endtask
 
+    // An alarm that its source ties to the one chain it names
+    task automatic fire_one(bus_e bus, alarm_t al);
+      vif.alarm_one[bus] = 1;
+      fire1(bus, al);
+      vif.alarm_one = 0;
+    endtask
+
     task automatic fire1(bus_e bus, alarm_t al);
       bus_alarm_t list[$];
       int at;
@@ -569,6 +590,7 @@ package lkb_fmgr_pkg;
       test_alarm_stream();
       test_flush_timeout();
       test_two_chains();
+      test_chain_flush();
       test_end_fail();
       test_reflush();
       test_reset_mid_job();
@@ -1025,6 +1047,150 @@ package lkb_fmgr_pkg;
       end
       env.settle("two chains, both fail");
       env.check_state("two chains, both fail");
+    endtask
+
+    // Alarms that name one chain of two in flight: that chain's operation runs to its end, is
+    // retried alone, and commits come in issue order
+    task automatic test_chain_flush();
+      alarm_t al[$];
+      env.reset();
+      env.job_start(16'h0C1C);
+
+      // The older chain fails; the younger ends first and waits for the retried one
+      env.issue(0);
+      env.issue(1);
+      env.tick(3);
+      al.push_back(mk(`LKB_ASRC_PE_CSA, 0, pe_at(1), 8'd5, 8'd1));
+      env.fire_one(BUS_ARR, al[0]);
+      env.tick(2);
+      al.push_back(mk(`LKB_ASRC_PE_PASS, 0, pe_at(1), 8'd0, 8'd1));
+      env.fire_one(BUS_ARR, al[1]);
+      env.end_op(1, 1);
+      env.tick(5);
+      env.end_op(0, 1);
+      env.pending.delete();
+      model.chain_retry(al, 0);
+      env.settle("chain flush, older chain");
+      env.issue(0);
+      env.tick(4);
+      env.end_op(0, 1);
+      model.end_ok(0);
+      model.end_ok(1);
+      env.settle("chain flush, held commit");
+      env.check_state("chain flush, older chain");
+
+      // The younger chain fails; the older commits, its next operation goes in, and the
+      // retried one commits before it
+      al.delete();
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      al.push_back(mk(`LKB_ASRC_FADD, 1, 0, 8'd3));
+      env.fire_one(BUS_FADD, al[0]);
+      env.end_op(0);
+      env.issue(0);
+      env.tick(3);
+      env.end_op(1, 1);
+      env.pending.delete();
+      model.chain_retry(al, 1);
+      env.settle("chain flush, younger chain");
+      env.issue(1);
+      env.tick(2);
+      env.end_op(0, 1);
+      env.tick(2);
+      env.end_op(1, 1);
+      model.end_ok(1);
+      model.end_ok(0);
+      env.settle("chain flush, commit after the retry");
+      env.check_state("chain flush, younger chain");
+
+      // An alarm of the other chain during the chain flush flushes both
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      env.fire_one(BUS_ARR, mk(`LKB_ASRC_PE_REG, 1, pe_at(0), 8'd2, 8'd0));
+      env.tick(3);
+      env.fire_one(BUS_RESID, mk(`LKB_ASRC_RES_MUL, 0, 0, 0, 0, 16'h1005));
+      env.settle("chain flush, other chain alarms");
+      env.check_state("chain flush, other chain alarms");
+
+      // A shared source during the chain flush flushes both as well
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      env.fire_one(BUS_ARR, mk(`LKB_ASRC_PE_CSA, 1, pe_at(1), 8'd7, 8'd2));
+      env.tick(2);
+      env.fire1(BUS_SEQ, mk(`LKB_ASRC_SEQ, 0));
+      env.settle("chain flush, sequencer alarm");
+      env.check_state("chain flush, sequencer alarm");
+
+      // Chain 1 has failed twice now. Its third failure ends the chain flush in a full flush
+      // and an abort.
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      env.fire_one(BUS_ARR, mk(`LKB_ASRC_PE_QADD, 1, pe_at(0), 8'd0, 8'd4));
+      env.end_op(1, 1);
+      env.settle("chain flush, third failure");
+      env.check_state("chain flush, third failure");
+
+      // The younger chain ends cleanly in the cycle of the older chain's alarm: its commit
+      // waits for the retried one
+      env.job_start(16'h0C2C);
+      al.delete();
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      al.push_back(mk(`LKB_ASRC_PE_PASS, 0, pe_at(1), 8'd0, 8'd3));
+      env.vif.alarm_one[BUS_ARR] = 1;
+      env.vif.alarm_valid[BUS_ARR] = 1;
+      env.vif.alarm[BUS_ARR] = al[0];
+      env.end_op(1, 1);
+      env.vif.alarm_one = 0;
+      env.vif.alarm_valid = 0;
+      env.tick(3);
+      env.end_op(0, 1);
+      model.chain_retry(al, 0);
+      env.settle("chain flush, commit in the alarm cycle");
+      env.issue(0);
+      env.tick(2);
+      env.end_op(0, 1);
+      model.end_ok(0);
+      model.end_ok(1);
+      env.settle("chain flush, commit after the retry in order");
+
+      // The retried operation fails again at the same PE and word: the retirement needs the
+      // array idle, so both chains are flushed
+      al.delete();
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      al.push_back(mk(`LKB_ASRC_PE_CSA, 1, pe_at(1), 8'd9, 8'd2));
+      env.fire_one(BUS_ARR, al[0]);
+      env.end_op(1, 1);
+      env.pending.delete();
+      model.chain_retry(al, 1);
+      env.settle("chain flush before a retirement");
+      env.issue(1);
+      env.tick(2);
+      env.fire_one(BUS_ARR, al[0]);
+      env.end_op(1, 1);
+      env.settle("chain flush, retirement");
+      env.check_state("chain flush, retirement");
+
+      // Zeroize during a chain flush
+      env.job_start(16'h0C3C);
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      env.fire_one(BUS_FADD, mk(`LKB_ASRC_FADD, 1, 0, 8'd4));
+      env.tick(2);
+      foreach (env.pending[i]) model.add_log(env.pending[i], `LKB_ACT_FLUSH);
+      env.pending.delete();
+      env.zeroize();
+      model.zeroize();
+      env.settle("chain flush, zeroize");
+      env.check_state("chain flush, zeroize");
     endtask
 
     task automatic test_end_fail();

@@ -40,6 +40,7 @@ interface seq_if;
   logic                     op_retry;
   logic                     op_abort;
   logic                     commit_chain;
+  logic                     retry_one;
   logic                     stop;
   logic                     tags_clear;
   logic                     job_start;
@@ -566,6 +567,7 @@ class SeqEnv;
     vif.op_retry = 0;
     vif.op_abort = 0;
     vif.commit_chain = 0;
+    vif.retry_one = 0;
     vif.stop = 0;
     vif.rd_valid = 0;
     vif.rd_data = '0;
@@ -988,6 +990,7 @@ module tb_seq;
       .op_retry     (vif.op_retry),
       .op_abort     (vif.op_abort),
       .commit_chain (vif.commit_chain),
+      .retry_one    (vif.retry_one),
       .stop         (vif.stop),
       .tags_clear   (vif.tags_clear),
       .job_start    (vif.job_start),
