@@ -1308,3 +1308,149 @@ class lkb_fault_tests extends lkb_tests;
     endcase
   endtask
 endclass
+
+// Retry of one chain of an RSA_CRT pair while the other chain goes on
+
+class lkb_chain_fault_tests extends lkb_fault_tests;
+
+  function new(lkb_env env, string cases_dir);
+    super.new(env, cases_dir);
+  endfunction
+
+  // A link flip in PE 1 at a series of delays after the issue of each operation of one pair of
+  // the exponentiation. A run shows a retry of one chain when the faulted trace has exactly one
+  // issue more than the clean one, that issue repeats an operation of the pair, and the other
+  // chain commits between the flip and the repeat.
+  task test_chain_retry();
+    lkb_key signer = key("0256_a");
+    bit [`LKB_OP_W-1:0] clean_trace[$];
+    longint unsigned clean_issue[$];
+    longint unsigned clean_commit[$];
+    longint unsigned clean_span;
+    int pair_second = -1;
+    int shown[2] = '{0, 0};
+    int runs = 0;
+
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(signer, 1);
+    // The I/O slot is part of the descriptors, so every job here uses the same one
+    run_clean(crt_job(signer, 1, 1, signer.m));
+    clean_trace = lkb_fault_ctl::trace;
+    clean_issue = lkb_fault_ctl::issue_cycle;
+    clean_commit = lkb_fault_ctl::commit_cycle;
+    clean_chains = lkb_fault_ctl::commit_chain;
+    clean_span = clean_commit[$] - clean_issue[0];
+
+    // A pair of the exponentiation: an MM of chain 1 issued while the MM of chain 0 runs
+    for (int i = nth_mm_after(last_table_write() + 1, 20); i > 0 && i < ops.size(); i++) begin
+      if (ops[i].is_mm() && ops[i].chain && ops[i-1].is_mm() && !ops[i-1].chain &&
+          commit_of(i - 1) >= 0 && clean_issue[i] < clean_commit[commit_of(i - 1)]) begin
+        pair_second = i;
+        break;
+      end
+    end
+    if (!found(pair_second, "a pair of the exponentiation")) return;
+
+    for (int role = 0; role < 2; role++) begin
+      int at = pair_second - 1 + role;
+      longint unsigned op_cycles = clean_commit[commit_of(at)] - clean_issue[at];
+      for (int delay = 4; delay < int'(op_cycles) && shown[role] == 0; delay += 6) begin
+        lkb_job faulted = crt_job(signer, 1, 1, signer.m);
+        bit [63:0] entries[$];
+        bit [7:0] allowed[$];
+        bit [`LKB_OP_W-1:0] trace[$];
+        int split = 0;
+        int again = -1;
+        int chain;
+        bit shifted = 1;
+        bit other_commit = 0;
+        longint unsigned span;
+        string what = $sformatf("chain retry, flip %0d cycles after issue %0d", delay, at);
+
+        arm_flip(target(FI_PE_LINK, 1, 7), at, delay);
+        run_faulted(faulted, allowed, what);
+        expect_fired(what);
+        disarm();
+        runs++;
+        read_log(entries);
+        lkb_report::check(faulted.status == `LKB_STAT_OK && count_action(
+                          entries, `LKB_ACT_RETIRE) == 0 && count_action(
+                          entries, `LKB_ACT_ABORT) == 0, {what, ": not recovered by a retry"});
+
+        // The one extra issue, and whether the rest of the trace is the clean one shifted by it
+        trace = lkb_fault_ctl::trace;
+
+        while (split < clean_trace.size() && split < trace.size() &&
+               clean_trace[split] == trace[split])
+          split++;
+        if (trace.size() != clean_trace.size() + 1 || split < 2) begin
+          $display("%s: %0d issues against %0d clean", what, trace.size(), clean_trace.size());
+          continue;
+        end
+        for (int i = split; i < clean_trace.size(); i++)
+          if (trace[i+1] != clean_trace[i]) shifted = 0;
+        for (int i = split - 3; i < split; i++) if (i >= 0 && trace[i] == trace[split]) again = i;
+        if (!shifted || again < 0) begin
+          $display("%s: the extra issue %0d is %s", what, split,
+                   again < 0 ? string'("not a repeat") :
+                   string'("followed by a trace that is not the clean one"));
+          continue;
+        end
+
+        // The other chain commits after the flip and before the repeat
+        chain = trace[split][`LKB_OP_CHAIN];
+        foreach (lkb_fault_ctl::commit_cycle[c])
+          if (lkb_fault_ctl::commit_chain[c] != chain[0] &&
+              lkb_fault_ctl::commit_cycle[c] > lkb_fault_ctl::fired_cycle &&
+              lkb_fault_ctl::commit_cycle[c] < lkb_fault_ctl::issue_cycle[split])
+            other_commit = 1;
+        $display("%s: issue %0d repeats issue %0d of chain %0d, the other chain %s", what, split,
+                 again, chain, other_commit ? string'("committed in between") :
+                 string'("did not commit in between"));
+        if (!other_commit) continue;
+
+        // What the retry added to the job, against one multiplication plus 100 cycles
+        span = lkb_fault_ctl::commit_cycle[$] - lkb_fault_ctl::issue_cycle[0];
+        $display(
+            "measured chain retry: chain %0d retried alone (%s of the pair) while chain %0d committed, job %0d cycles against %0d clean, %0d more, one MM %0d",
+            chain, role ? string'("second") : string'("first"), !chain, span, clean_span,
+            span - clean_span,
+            op_cycles);
+        lkb_report::check(span - clean_span <= op_cycles + 100, $sformatf(
+                          "%s: the retry cost %0d cycles, over one MM plus 100 (%0d)", what,
+                          span - clean_span, op_cycles + 100));
+        lkb_report::check(count_action(entries, `LKB_ACT_RETRY) >= 1, {
+                          what, ": no RETRY entry in the error log"});
+        expect_regs_after(what, 0, 0);
+        shown[role] = 1;
+      end
+      lkb_report::check(shown[role] != 0, $sformatf(
+                        "no flip in the %s operation of the pair gave a retry of one chain",
+                        role ? string'("second") : string'("first")));
+    end
+    $display("chain retry: %0d faulted jobs", runs);
+  endtask
+
+  // Index in the clean commit record of the commit of the operation issued at index at. The
+  // operations of one chain commit in their issue order.
+  bit clean_chains[$];
+
+  function int commit_of(int at);
+    int count = 0;
+    for (int i = 0; i < at; i++) if (ops[i].chain == ops[at].chain) count++;
+    foreach (clean_chains[c]) begin
+      if (clean_chains[c] != ops[at].chain) continue;
+      if (count == 0) return c;
+      count--;
+    end
+    return -1;
+  endfunction
+
+  task run(string name);
+    case (name)
+      "chain_retry": test_chain_retry();
+      default: super.run(name);
+    endcase
+  endtask
+endclass

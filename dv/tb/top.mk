@@ -19,7 +19,7 @@ TOP_PERF_TESTS := rsa2048 rsa4096 rsa2048_retired rsa4096_retired mul_retired cr
 TOP_FAULT_TESTS := transient_precompute transient_exponent transient_verify transient_fix \
   transient_fadd transient_retry retire retire_second fixbus abort_lock abort_release r1_iter r2_exponent \
   r2_length r3_sweep r4_fadd r5_tag selects selects_crt reset_sweep fixbus_perm fixpass_pe len_flip \
-  tagvalid_flip wrpath_flip vec_faults fadd_ctl mm_lenb
+  tagvalid_flip wrpath_flip vec_faults fadd_ctl mm_lenb chain_retry
 
 # Cycle watchdogs; a test still running at its limit fails
 TOP_WATCHDOG_reduced := 4000000
