@@ -106,6 +106,9 @@ class Scenario;
   bit identity_lost = 0;
   // array-like operation times with the datapath always ready
   bit timed = 0;
+  // retry of one chain: the first operation at or past this index that ends while another
+  // one is in flight is dropped at its end and issued again
+  int again_at = -1;
 endclass
 
 // Operand memory: seven banks of 32-bit words
@@ -254,6 +257,9 @@ class SeqEnv;
   int pairs;
   bit [`LKB_OP_W-1:0] schedule[$];
   int retry_pending;
+  bit again_pending;
+  int again_index;
+  int again_done;
   int last_commit;
   int late_issues;
   int max_gap;
@@ -593,6 +599,7 @@ class SeqEnv;
     vif.fadd_done = 0;
     vif.op_commit = 0;
     vif.op_retry = 0;
+    vif.retry_one = 0;
     vif.op_abort = 0;
     vif.rd_valid = 0;
     vif.sweep_busy = (cycle < sweep_until);
@@ -625,11 +632,26 @@ class SeqEnv;
         vif.flag_neg  = q[k].neg;
       end
     end
-    if (q.size() > 0 && cycle == q[0].decide_at) begin
+    // A younger operation that ends while the older one waits for its re-issue is held
+    if (q.size() > 0 && cycle >= q[0].decide_at && !(again_pending && again_index < q[0].index))
+        begin
       InFlight f = q[0];
       if (f.index == sc.abort_at) begin
         vif.op_abort = 1;
         q.delete();
+      end else if (sc.again_at >= 0 && again_done == 0 && q.size() == 2 &&
+                   f.index >= sc.again_at) begin
+        // retry of this chain alone, the other operation stays in flight
+        if (f.d.writes_d()) mem.write(f.d.d_bank, f.d.d_addr, f.d.ld, {32{32'hBAD0_BAD0}});
+        vif.op_retry = 1;
+        vif.retry_one = 1;
+        vif.commit_chain = f.d.chain[0];
+        void'(q.pop_front());
+        again_pending = 1;
+        again_index = f.index;
+        again_done++;
+        last_commit = -1;
+        $display("[%0d] retry of chain %0d alone, operation %0d", cycle, f.d.chain, f.index);
       end else if (f.index == sc.retry_at && !retried) begin
         // a retry must not depend on what the failed attempts wrote
         foreach (q[k])
@@ -717,7 +739,8 @@ class SeqEnv;
       end
       if (d.is_array() && !vif.arr_ready) err("array operation issued without arr_ready");
       if (!d.is_array() && !vif.fadd_ready) err("vector operation issued without fadd_ready");
-      f.index = next_index++;
+      if (again_pending) f.index = again_index;
+      else f.index = next_index++;
       if (issued_desc.exists(f.index)) begin
         if (issued_desc[f.index] != vif.op_desc) err("retried operation differs from the original");
       end else begin
@@ -753,7 +776,9 @@ class SeqEnv;
       else f.done_at = cycle + d.ld + 11;
       foreach (q[k]) if (q[k].done_at >= f.done_at) f.done_at = q[k].done_at + 1;
       f.decide_at = f.done_at + 3;
-      q.push_back(f);
+      if (again_pending && q.size() != 0 && q[0].index > f.index) q.push_front(f);
+      else q.push_back(f);
+      again_pending = 0;
     end
 
     // Exponent reads
@@ -852,6 +877,8 @@ class SeqEnv;
     pairs = 0;
     retry_pending = 0;
     retried = 0;
+    again_pending = 0;
+    again_done = 0;
     last_commit = -1;
     late_issues = 0;
     max_gap = 0;
@@ -1181,6 +1208,7 @@ module tb_seq;
     sc.retry_at = 12;
     env.run_job(find("modexp_1w"), sc, tag++);
 
+
     // Abort in the middle of a MODEXP
     sc = plain();
     sc.label = "abort";
@@ -1295,6 +1323,19 @@ module tb_seq;
     bad.dbits = 32;
     bad.ebits = 65;
     env.run_job(bad, sc, tag++);
+
+    // Retry of one chain of a pair in the CRT window loop, once on each chain, with the
+    // array-like timing so that the other operation is still running. The operation issued
+    // after the dropped one ends first and must wait for its commit.
+    for (int k = 0; k < 2; k++) begin
+      sc = plain();
+      sc.label = $sformatf("retry-one-%0d", k);
+      sc.again_at = 450 + k;
+      sc.timed = 1;
+      env.run_job(find("crt_4w"), sc, tag++);
+      if (env.again_done != 1) env.err($sformatf("%s: %0d retries of one chain, one expected",
+                                                  sc.label, env.again_done));
+    end
 
     // Decides the exit code
     if (env.errors != 0 && env.failed == 0) env.failed++;
