@@ -25,9 +25,17 @@ module lkb_dp_tb;
   logic [`LKB_OP_W-1:0] op_desc = '0;
   logic fmgr_flush = 1'b0;
   logic tb_flush = 1'b0;
-  wire dp_flush = fmgr_flush | tb_flush;
-  logic op_commit = 1'b0;
-  logic commit_chain = 1'b0;
+  logic sb_commit = 1'b0;
+  logic sb_commit_chain = 1'b0;
+
+  // The chain retry test runs the real lkb_fmgr in place of the stand-in
+  bit use_fmgr = 1'b0;
+  wire fm_commit;
+  wire fm_commit_chain;
+  wire fm_flush;
+  wire dp_flush = use_fmgr ? fm_flush : (fmgr_flush | tb_flush);
+  wire op_commit = use_fmgr ? fm_commit : sb_commit;
+  wire commit_chain = use_fmgr ? fm_commit_chain : sb_commit_chain;
   logic tags_clear = 1'b0;
   logic sweep_busy = 1'b1;
   logic [NUM_PE-1:0] retired_mask = '0;
@@ -73,6 +81,9 @@ module lkb_dp_tb;
   wire [`LKB_ALARM_W-1:0] fadd_alarm;
   wire resid_alarm_valid;
   wire [`LKB_ALARM_W-1:0] resid_alarm;
+  wire arr_alarm_one;
+  wire fadd_alarm_one;
+  wire resid_alarm_one;
   wire [3:0] arr_rd_req;
   wire [4*`LKB_BANK_W-1:0] arr_rd_bank;
   wire [4*`LKB_ROW_W-1:0] arr_rd_row;
@@ -120,7 +131,8 @@ module lkb_dp_tb;
       .qf_data     (qf_data),
       .qf_chain    (qf_chain),
       .alarm_valid (arr_alarm_valid),
-      .alarm       (arr_alarm)
+      .alarm       (arr_alarm),
+      .alarm_one   (arr_alarm_one)
   );
 
   // Residue of every engine write as the memory stores it, one cycle after the request
@@ -169,7 +181,8 @@ module lkb_dp_tb;
       .vec_branch (vec_branch),
       .vec_high   (vec_high),
       .alarm_valid(fadd_alarm_valid),
-      .alarm      (fadd_alarm)
+      .alarm      (fadd_alarm),
+      .alarm_one  (fadd_alarm_one)
   );
 
   lkb_resid u_resid (
@@ -208,8 +221,100 @@ module lkb_dp_tb;
       .commit      (op_commit),
       .commit_chain(commit_chain),
       .alarm_valid (resid_alarm_valid),
-      .alarm       (resid_alarm)
+      .alarm       (resid_alarm),
+      .alarm_one   (resid_alarm_one)
   );
+
+  // Fault manager for the chain retry test
+  logic fm_job_start = 1'b0;
+  wire fm_retry;
+  wire fm_abort;
+  wire fm_retry_one;
+  wire [NUM_PE-1:0] fm_retired_mask;
+  wire [`LKB_ELOG_W-1:0] fm_elog_data;
+  wire [4:0] fm_elog_count;
+  wire fm_sweep_req;
+  wire fm_seq_stop;
+  wire fm_cancel;
+  wire fm_locked;
+  wire [7:0] fm_abort_count;
+
+  lkb_fmgr #(
+      .NUM_PE(NUM_PE)
+  ) u_fmgr (
+      .clk              (clk),
+      .rst_n            (rst_n && use_fmgr),
+      .arr_alarm_valid  (arr_alarm_valid),
+      .arr_alarm        (arr_alarm),
+      .arr_alarm_one    (arr_alarm_one),
+      .fadd_alarm_valid (fadd_alarm_valid),
+      .fadd_alarm       (fadd_alarm),
+      .fadd_alarm_one   (fadd_alarm_one),
+      .resid_alarm_valid(resid_alarm_valid),
+      .resid_alarm      (resid_alarm),
+      .resid_alarm_one  (resid_alarm_one),
+      .seq_alarm_valid  (1'b0),
+      .seq_alarm        ('0),
+      .mem_alarm_valid  (1'b0),
+      .mem_alarm        ('0),
+      .op_issue         (op_issue),
+      .op_desc          (op_desc),
+      .op_end           (op_end),
+      .op_end_chain     (op_end_chain),
+      .op_end_ok        (op_end_ok),
+      .job_start        (fm_job_start),
+      .job_end          (1'b0),
+      .job_tag          (16'h0001),
+      .arr_idle         (arr_idle),
+      .fadd_idle        (fadd_idle),
+      .resid_idle       (resid_idle),
+      .op_commit        (fm_commit),
+      .op_retry         (fm_retry),
+      .op_abort         (fm_abort),
+      .commit_chain     (fm_commit_chain),
+      .retry_one        (fm_retry_one),
+      .dp_flush         (fm_flush),
+      .retired_mask     (fm_retired_mask),
+      .zeroize_cmd      (1'b0),
+      .abort_thresh     (8'hFF),
+      .sweep_busy       (1'b0),
+      .sweep_req        (fm_sweep_req),
+      .seq_stop         (fm_seq_stop),
+      .cancel           (fm_cancel),
+      .locked           (fm_locked),
+      .abort_count      (fm_abort_count),
+      .elog_sel         (4'd0),
+      .elog_data        (fm_elog_data),
+      .elog_count       (fm_elog_count)
+  );
+
+  // What the fault manager did, per chain
+  int fm_commits[2] = '{0, 0};
+  longint fm_commit_cycle[2];
+  int fm_retries_one[2] = '{0, 0};
+  int fm_retries_all = 0;
+  int fm_aborts = 0;
+  int fm_flushes = 0;
+  always @(posedge clk) begin
+    if (rst_n && use_fmgr) begin
+      if (fm_commit) begin
+        fm_commits[fm_commit_chain]++;
+        fm_commit_cycle[fm_commit_chain] = cycle;
+      end
+      if (fm_retry && fm_retry_one) fm_retries_one[fm_commit_chain]++;
+      if (fm_retry && !fm_retry_one) fm_retries_all++;
+      if (fm_abort) fm_aborts++;
+      if (fm_flush) fm_flushes++;
+      if (trace_flags && (arr_alarm_valid || fadd_alarm_valid || resid_alarm_valid || op_end ||
+                          fm_flush || fm_retry || fm_commit))
+        $display(
+            "trace %0d: alarms %b%b%b one %b%b%b chain %b%b%b end %b/%b/%b flush %b retry %b/%b commit %b/%b state %0d",
+            cycle, arr_alarm_valid, fadd_alarm_valid, resid_alarm_valid, arr_alarm_one,
+            fadd_alarm_one, resid_alarm_one, arr_alarm[`LKB_AL_CHAIN], fadd_alarm[`LKB_AL_CHAIN],
+            resid_alarm[`LKB_AL_CHAIN], op_end, op_end_chain, op_end_ok, fm_flush, fm_retry,
+            fm_retry_one, fm_commit, fm_commit_chain, u_fmgr.state_reg);
+    end
+  end
 
   lkb_dp_mem u_mem (
       .clk        (clk),
@@ -275,12 +380,12 @@ module lkb_dp_tb;
   int flush_wait = -1;
   always @(posedge clk) begin
     if (!rst_n) begin
-      op_commit     <= 1'b0;
-      commit_chain  <= 1'b0;
+      sb_commit       <= 1'b0;
+      sb_commit_chain <= 1'b0;
       alarm_pending <= 1'b0;
       flush_wait = -1;
     end else begin
-      op_commit <= 1'b0;
+      sb_commit <= 1'b0;
 
       if (arr_alarm_valid) alarms.push_back('{cycle, "mmarray", arr_alarm});
       if (fadd_alarm_valid) alarms.push_back('{cycle, "fadd", fadd_alarm});
@@ -295,7 +400,9 @@ module lkb_dp_tb;
       end
       // A flush from the test itself stands for the fault manager's own, so it also drops the
       // alarms seen so far
-      if (tb_flush) alarm_pending <= 1'b0;
+      // With the real lkb_fmgr in charge the stand-in follows no alarms, so that its own commit
+      // count still serves the operations the test runs around the faulted pairs.
+      if (tb_flush || use_fmgr) alarm_pending <= 1'b0;
       else if (arr_alarm_valid || fadd_alarm_valid || resid_alarm_valid) alarm_pending <= 1'b1;
 
       if (q_valid) q_seen[q_chain].push_back(q_data);
@@ -304,14 +411,14 @@ module lkb_dp_tb;
       if (op_end) begin
         ends[op_end_chain]++;
         end_cycle[op_end_chain] = cycle;
-        if (op_end_ok && !alarm_pending && !arr_alarm_valid && !fadd_alarm_valid &&
-            !resid_alarm_valid) begin
-          op_commit    <= 1'b1;
-          commit_chain <= op_end_chain;
+        if (op_end_ok && (use_fmgr || (!alarm_pending && !arr_alarm_valid && !fadd_alarm_valid &&
+                                       !resid_alarm_valid))) begin
+          sb_commit       <= 1'b1;
+          sb_commit_chain <= op_end_chain;
           commits[op_end_chain]++;
         end else begin
           failed_ends[op_end_chain]++;
-          flush_wait = 0;
+          if (!use_fmgr) flush_wait = 0;
         end
       end
 
@@ -1343,6 +1450,7 @@ module lkb_dp_tb;
     endtask
 
     `include "lkb_dp_faults.svh"
+    `include "lkb_dp_chainretry.svh"
 
   endclass
 
@@ -1382,6 +1490,7 @@ module lkb_dp_tb;
       "qloop": test.test_qloop();
       "vec": test.test_vec();
       "flush": test.test_flush();
+      "chainretry": test.test_chainretry();
       default: begin
         bit known;
         test.run_fault_test(test_name, known);

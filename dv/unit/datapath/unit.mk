@@ -3,11 +3,12 @@
 DP_DIR   := dv/unit/datapath
 DP_BUILD := $(BUILD)/datapath
 
-DP_RTL = $(RTL_DIR)/lkb_fifo.v $(sort $(wildcard $(RTL_DIR)/lkb_mm*.v $(RTL_DIR)/lkb_fadd*.v \
-	$(RTL_DIR)/lkb_res*.v))
+DP_RTL = $(RTL_DIR)/lkb_fifo.v $(RTL_DIR)/lkb_fmgr.v $(RTL_DIR)/lkb_elog.v \
+	$(sort $(wildcard $(RTL_DIR)/lkb_mm*.v $(RTL_DIR)/lkb_fadd*.v $(RTL_DIR)/lkb_res*.v))
 
 DP_CHECKERS = $(wildcard \
 	$(RTL_DIR)/checkers/lkb_fifo_chk.sv \
+	$(RTL_DIR)/checkers/lkb_fmgr_chk.sv \
 	$(RTL_DIR)/checkers/lkb_mmarray_chk.sv \
 	$(RTL_DIR)/checkers/lkb_mmsched_chk.sv \
 	$(RTL_DIR)/checkers/lkb_fadd_chk.sv \
@@ -19,7 +20,8 @@ DP_TB := \
 	$(DP_DIR)/lkb_dp_tb.sv \
 	$(DP_DIR)/lkb_dp_exit.c
 
-DP_DEPS = $(DP_RTL) $(DP_CHECKERS) $(DP_TB) $(DP_DIR)/lkb_dp_faults.svh $(RTL_DIR)/lkb_defs.vh
+DP_DEPS = $(DP_RTL) $(DP_CHECKERS) $(DP_TB) $(DP_DIR)/lkb_dp_faults.svh \
+	$(DP_DIR)/lkb_dp_chainretry.svh $(RTL_DIR)/lkb_defs.vh
 
 DP_VFLAGS = --binary --timing --assert -Wno-fatal \
 	--x-assign unique --x-initial unique \
@@ -28,7 +30,7 @@ DP_VFLAGS = --binary --timing --assert -Wno-fatal \
 
 DP_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
-DP_TESTS := model mm mmlong mmfew prod inflight vec cycles qloop flush \
+DP_TESTS := model mm mmlong mmfew prod inflight vec cycles qloop flush chainretry \
 	fault_csa fault_pp fault_qadd fault_link fault_fadd fault_ring \
 	fault_prodnt fault_tag fault_tagfix fault_len
 
