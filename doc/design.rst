@@ -272,6 +272,13 @@ lkb_fmgr then pulses ``op_retry``, and lkb_seq issues the same operation again
 from its sources, or ``op_abort`` to end the job with a fault status. The flags
 of CMP, SUB and ADD are valid from ``done`` until the next issue.
 
+With two multiplications in flight, an alarm that names one chain only is
+handled without ``dp_flush``. That chain's multiplication runs on to its
+``op_end``, which is not committed, and lkb_fmgr then pulses ``op_retry`` with
+``retry_one`` and ``commit_chain`` naming the chain. lkb_seq issues that
+operation again and leaves the other one in flight. Commits still come in
+issue order (see the fault manager section below).
+
 Montgomery algorithm
 --------------------
 
@@ -617,15 +624,39 @@ synthesis cannot merge the two, and compared every cycle.
 Flush
 ~~~~~
 
-``dp_flush`` is one signal for every datapath unit and drops both operations,
-because lkb_fadd and lkb_resid hold state of both chains and one flush keeps
-their recovery simple. lkb_fmgr then retries both. The datapath is idle five
-cycles after the flush, and the retry of a pair then costs one pair time: 232
-cycles for s = 32 and 436 for s = 64 (``make test-datapath-full``). The
-specification allows one multiplication plus 100 cycles per retry, 226 and 328
-cycles, so a retry with both chains in flight goes over that limit, by about 10
-cycles at s = 32 and 110 at s = 64. A retry with one operation in flight stays
-within it.
+``dp_flush`` is one signal for every datapath unit and drops both operations.
+The datapath is idle five cycles after it. lkb_fmgr uses it for every alarm
+that cannot be tied to one chain and for any alarm with one operation in
+flight.
+
+An alarm of one chain while both chains are in flight does not flush. The
+array keeps running the failing multiplication to its end and lkb_fmgr drops
+its result, so no unit needs a flush of one chain: the passes, ring-buffer
+words, fix pass, pending result words, residue sums and tag reads of that
+operation all finish as usual, and the next issue of the chain starts them
+afresh. Its result is written to its D slot, which no operation in flight
+reads, and the tag of D is not written because it does not commit.
+
+Dropping a multiplication at its end costs no more than dropping it at once
+in the worst case, because the worst alarm comes at the end of the operation
+anyway. At s = 32, for example, the second multiplication of a pair ends
+about 232 cycles after the first issue. An alarm at its last word drops it
+there, and the retry runs alone for one multiplication (126 cycles) plus the
+decision and the issue, so the pair commits about 130 cycles late against
+the 226 cycles that the specification allows. An alarm in the first
+multiplication lets the second one run on, and the retry follows it into the
+ring as the second of a new pair, about 107 cycles after it started. The
+worst cases measured by ``chainretry`` (``make test-datapath-full``) are
+given in ``verification.rst``.
+
+The array ties an alarm to one chain with ``alarm_one``. It is set only when
+every error of the cycle is a PE error (PE_CSA, PE_REG, PE_QADD, PE_PASS)
+from PEs that ran a pass of the named chain in the two cycles before, and no
+ring, feed, fix-bus or control error is present. The errors report on those
+two cycles, and a PE between passes forwards operand words of either chain
+under the chain of its last pass, so an error there is not tied to a chain.
+Because one alarm record is sent per cycle, the flag also covers the errors
+that lost the priority selection.
 
 Vector unit (lkb_fadd)
 ----------------------
@@ -655,6 +686,11 @@ Either failure raises ``FADD`` naming the current word. CMP writes nothing,
 so it has no residue check, and this second derivation of its flags is what
 covers it. Note that a flip of the phase bit is detected but not repaired: the
 unit then reads on the wrong phase until reset, and the job ends in an abort.
+
+A lane mismatch or a parity error of one result word belongs to the chain of
+that word, and lkb_fadd sets ``alarm_one`` with such an alarm. The guard, the
+N' engines, a pending-result clash and the extra-word and zero checks come
+from control that both chains share, and their alarms never set it.
 
 For the residue prediction in lkb_resid, lkb_fadd reports two values that are
 valid from ``done`` until the next issue:
@@ -738,6 +774,11 @@ Alarms are ``RES_MUL`` (end check, naming the D slot) and ``RES_TAG`` (naming
 the slot whose tag failed). The detail field of ``RES_MUL`` gives the reason
 in bits 15:12 (1 product identity, 2 vector prediction, 3 write path) and the
 slot in bits 5:0.
+
+``alarm_one`` is set with a ``RES_MUL`` alarm when no tag check failed in the
+same cycle, because the end check belongs to the operation that just ended. A
+tag mismatch can come from a bank or address select that both chains use, so
+``RES_TAG`` never sets it.
 
 The 64 valid bits of the slot tags share one extended Hamming word (64 data
 and 8 check bits) that is decoded every cycle. Readers get the corrected bits,
@@ -852,6 +893,16 @@ of the datapath is all committed and becomes the restart point. On
 issues again from the oldest. With a window active it first reads the current
 rows again in line.
 
+A retry of one chain (``op_retry`` with ``retry_one``) restores nothing. The
+descriptor of each operation in flight is kept with a parity bit beside its
+checkpoint, and lkb_seq issues the named chain's descriptor again as soon as
+the datapath is ready, before any new operation. The step engine stays where
+it is and the other operation stays in flight. A parity error in the saved
+descriptor raises SEQ reason 6, and a retry of one chain that names no
+operation in flight raises reason 7, after which lkb_fmgr flushes and rolls
+back as usual. The commits still come in issue order, so the checkpoints keep
+their meaning.
+
 Release
 ~~~~~~~
 
@@ -922,8 +973,10 @@ Reason  Cause
 3       Window decoders differ
 4       Invalid state code
 5       Operation count at the end of the program
-6       Checkpoint parity on a rollback
-7       Commit chain differs from the oldest operation in flight
+6       Checkpoint parity on a rollback, or the parity of the saved
+        descriptor on a retry of one chain
+7       Commit chain differs from the oldest operation in flight, or a
+        retry of one chain names no operation in flight
 8       Microcode words differ
 ======  ===============================================================
 
@@ -934,6 +987,8 @@ Fault manager (lkb_fmgr)
 Event                             Action
 ================================  ======================================================
 Alarm during an operation         Flush, then retry the operation; at most two retries
+Alarm of one chain, two in        Drop that chain's operation at its end and retry it
+flight                            alone (below); the other chain runs on
 First retry alarms at the same    Retire that PE before the second retry (at most four,
 PE and word as the original       at most P-1 in small builds)
 Third failure, or a PE failure    Abort the job with status FAULT
@@ -947,6 +1002,37 @@ Zeroize command or lock           Stop lkb_seq, cancel the running and queued jo
 
 Only the PE sources can retire a PE. Every alarm and every action goes into
 the 16-entry error log.
+
+Retry of one chain
+~~~~~~~~~~~~~~~~~~
+
+When both chains have a multiplication in flight and every alarm of a cycle
+names the same chain with its source's ``alarm_one`` set (``arr_alarm_one``,
+``fadd_alarm_one``, ``resid_alarm_one``), lkb_fmgr opens a chain flush
+(``ST_CHAIN``) instead of pulsing ``dp_flush``. The failing operation runs on
+to its ``op_end``, which is not committed, and further alarms of that chain
+until then join the event. The other chain runs on and commits. When the
+dropped operation has ended, lkb_fmgr counts the failure for that chain,
+records the first alarm for the retirement rule as usual, and pulses
+``op_retry`` with ``retry_one``. The error log marks the event's entries RETRY.
+
+Everything else falls back to the full flush of the table above, with the
+event kept open so that both chains' failures count:
+
+- an alarm of the other chain, or one without ``alarm_one``, or a SEQ, ECC or
+  VERIFY alarm, while the chain flush is open;
+- any alarm while a retried operation has not been issued again yet;
+- a decision that is not a plain retry: a third failure (abort), a VERIFY
+  event, or a PE to retire, because the mask changes only with the array idle;
+- a dropped operation that has not ended after 4,095 cycles.
+
+Commits come in issue order. lkb_fmgr keeps the chain of the oldest operation
+in flight. An operation of the other chain that ends cleanly while the oldest
+is being retried alone is held and committed in the cycle after the oldest
+commits. A retry is never pulsed in the same cycle as a commit.
+
+A retried operation goes into the array as the second of a pair when the
+other chain still runs, so it waits for the ring as any second operation does.
 
 Budgets
 -------

@@ -273,3 +273,114 @@ came with a failing case, and each fix has its test.
        cycle.
      - ``make formal`` ``open_gated`` and ``fail_cleared`` (hold to 40
        cycles).
+
+Review of the retry of one chain
+--------------------------------
+
+The retry of one chain changes the recovery architecture, so it was reviewed
+the same way before it landed. The change drops the failing chain's
+multiplication at its ``op_end`` and issues it again alone, while the other
+chain runs on and commits (``design.rst``, fault manager and array flush).
+The budget was recomputed first. The worst alarm comes at the last word of
+the second multiplication of a pair, where a drop at once would save nothing.
+The retry then runs alone, so it costs one multiplication plus the decision
+and the issue, about 130 cycles at s = 32 against 226 and about 232 at s = 64
+against 328. An alarm in the first multiplication lets the second one run on,
+and the retry follows it into the ring 107 (s = 32) or 209 (s = 64) cycles
+after its start, as any second operation does, which stays below those
+figures. The ring buffer holds the words of one operation's rounds at a time
+whatever the retry does, so its size is unchanged. The cases below were
+worked through the RTL, and each row gives the outcome.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - No.
+     - Case and outcome
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - C1
+     - An alarm on chain 0 opens a chain flush, then chain 1 alarms before
+       chain 0's operation has ended. The alarm cannot be taken by the chain
+       flush, so lkb_fmgr flushes the datapath, keeps the event open and
+       counts a failure for both chains. lkb_seq rolls back to the oldest
+       checkpoint and both are issued again. Correct result.
+     - None
+     - None needed.
+     - ``test-fmgr`` (chain flush, other chain alarms)
+   * - C2
+     - A chain flush opens on the older chain in the cycle in which the
+       younger chain ends cleanly. The younger chain's commit went out at
+       once, before the older operation, and lkb_seq raised SEQ reason 7
+       (commit out of order), so the job fell back to a rollback.
+     - Medium
+     - The hold of a younger commit also covers the cycle in which the chain
+       flush opens, so commits stay in issue order.
+     - ``test-fmgr`` (commit in the alarm cycle)
+   * - C3
+     - The retried operation fails again at the same PE and word while the
+       other chain's passes use that PE. The mask may only change with the
+       array idle, so the decision falls back to the full flush: both chains
+       are dropped, the PE is retired, and both are issued again. Correct
+       result, but this retry costs a pair.
+     - Low
+     - None: it is the permanent-fault path, and the retry cost limit is
+       stated for transient faults. Listed as a known issue.
+     - ``test-fmgr`` (chain flush, retirement)
+   * - C4
+     - The dropped operation's failure is its chain's third. The decision
+       falls back to the full flush, which aborts the job with FAULT and
+       clears the output slot. Zeroize during a chain flush stops lkb_seq,
+       flushes and cancels as usual, and clears the held commit and the
+       pending retry.
+     - None
+     - None needed.
+     - ``test-fmgr`` (third failure, zeroize)
+   * - C5
+     - A sequencer alarm arrives during a chain flush, or while the retried
+       operation waits for its issue. It falls back to the full flush and
+       rollback. The rollback is exact because the other chain's commit was
+       in issue order, and lkb_seq drops its pending re-issue.
+     - None
+     - None needed.
+     - ``test-fmgr`` (sequencer alarm); ``test-seq`` ``retry-one`` for the
+       re-issue itself. A rollback while a re-issue is pending is covered by
+       reasoning only.
+   * - C6
+     - A PE between passes forwards operand words of either chain and names
+       the chain of its last pass. A parity alarm there named chain 0 for a
+       word of chain 1, and chain 1 could have committed with the flipped
+       word.
+     - High
+     - ``alarm_one`` is set only for errors of PEs that ran a pass of the
+       named chain in the two cycles the errors report on, with the chain
+       unchanged. Any other error falls back to the full flush.
+     - ``test-datapath`` ``chainretry`` (faults in a pass are tied to their
+       chain, the pair commits the right values)
+   * - C7
+     - The array and lkb_resid send one alarm record per cycle. An error of
+       the other chain in the same cycle lost the priority selection and
+       was never seen by lkb_fmgr, so that chain would commit.
+     - High
+     - ``alarm_one`` is computed over every error of the cycle, and it is
+       clear when any error other than the selected chain's PE errors is
+       present.
+     - By reasoning; no test raises two errors in one cycle.
+   * - C8
+     - A fault in control leaves the dropped operation running forever (a
+       start with an empty A queue, a count error). Control errors
+       (ARR_CTL, RING, FEED, FIXBUS, FADD from the guard, RES_TAG) never
+       open a chain flush. A dropped operation that has not ended after
+       4,095 cycles falls back to the full flush.
+     - None
+     - None needed.
+     - By reasoning
+   * - C9
+     - The dropped operation writes its D slot. No operation in flight reads
+       it (the join rule of lkb_seq), its tag is not written because it does
+       not commit, and the retry writes it again.
+     - None
+     - None needed.
+     - ``test-top-fault`` ``chain_retry``
