@@ -751,6 +751,8 @@ class SeqEnv;
         again_index = f.index;
         again_done++;
         last_commit = -1;
+        work_issued.acc[f.d.chain[0]]  = work_committed.acc[f.d.chain[0]];
+        work_issued.side[f.d.chain[0]] = work_committed.side[f.d.chain[0]];
         $display("[%0d] retry of chain %0d alone, operation %0d", cycle, f.d.chain, f.index);
       end else if (f.index == sc.retry_at && !retried) begin
         // a retry must not depend on what the failed attempts wrote
