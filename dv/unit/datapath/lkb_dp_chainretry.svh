@@ -7,6 +7,18 @@ int alone_flushes;
 
 `define LKB_DP_RETRY_PE u_mmarray.g_pe[RETRY_PE].u_pe
 
+// Every wait here is bounded, so that a broken datapath ends the run at once
+task automatic retry_wait_idle(int limit, string what);
+  int waited = 0;
+  while (!(arr_idle && fadd_idle && resid_idle)) begin
+    tick();
+    if (++waited > limit) begin
+      score.check(0, {"chain retry: datapath never idle ", what});
+      finish_test();
+    end
+  end
+endtask
+
 // The pair as lkb_seq issues it. With fault_chain >= 0 one CSA sum bit of PE RETRY_PE is flipped
 // for a cycle in a pass of that chain, at the first product cycle at least `after` cycles past
 // the first issue in which the PE has run the pass for three cycles. span is the number of cycles
@@ -74,13 +86,13 @@ task automatic retry_pair(lkb_dp_op ops[2], bit first, int fault_chain, int afte
       continue;
     end
     tick();
-    if (++waited > 8 * op_limit(ops[0])) begin
+    if (++waited > 4 * op_limit(ops[0])) begin
       score.check(0, "chain retry: pair never committed");
       finish_test();
     end
   end
 
-  while (!(arr_idle && fadd_idle && resid_idle)) tick();
+  retry_wait_idle(op_limit(ops[0]), "after a pair");
   wait_cycles(4);
   expect_alarms = 1'b0;
   span = (fm_commit_cycle[0] > fm_commit_cycle[1] ? fm_commit_cycle[0] : fm_commit_cycle[1]) -
@@ -146,9 +158,15 @@ task automatic test_chainretry();
     fm_job_start = 1'b0;
     commits0 = fm_commits[0];
     issue(ops[0]);
-    while (fm_commits[0] == commits0) tick();
+    for (int waited = 0; fm_commits[0] == commits0; waited++) begin
+      tick();
+      if (waited > op_limit(ops[0])) begin
+        score.check(0, "chain retry: one multiplication alone never committed");
+        finish_test();
+      end
+    end
     single = fm_commit_cycle[0] - issue_cycle[0];
-    while (!(arr_idle && fadd_idle && resid_idle)) tick();
+    retry_wait_idle(op_limit(ops[0]), "after one multiplication");
     wait_cycles(4);
 
     for (int first = 0; first < 2; first++) begin
