@@ -8,6 +8,7 @@ import math
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -368,6 +369,43 @@ def eqy_read(rtl, row, args):
     return "lkb_top", f"read_liberty -lib {macro}\nread_slang -I{rtl} {defines} {boxes} {files} --top lkb_top\n"
 
 
+def descendants(pid):
+    """Process ids below pid, read from /proc."""
+    children = {}
+    for entry in os.listdir("/proc"):
+        if entry.isdigit():
+            try:
+                with open(f"/proc/{entry}/stat") as handle:
+                    parent = int(handle.read().rsplit(")", 1)[1].split()[1])
+            except (OSError, IndexError, ValueError):
+                continue
+            children.setdefault(parent, []).append(int(entry))
+    found = []
+    queue = [pid]
+    while queue:
+        for child in children.get(queue.pop(), []):
+            found.append(child)
+            queue.append(child)
+    return found
+
+
+def stop(process):
+    """Stop eqy and everything it started. sby runs each engine in a process
+    group of its own, so the processes are collected first and any that
+    outlive eqy's own clean-up are killed one by one."""
+    below = descendants(process.pid)
+    process.terminate()
+    try:
+        process.wait(timeout=30)
+    except subprocess.TimeoutExpired:
+        process.kill()
+    for pid in below:
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+
 def eqy(args):
     """Check each selected row for equivalence with eqy, original against
     mutant."""
@@ -398,20 +436,63 @@ def eqy(args):
         with open(config, "w") as handle:
             handle.write("\n".join(sections))
             handle.write("\n[strategy sby]\nuse sby\ndepth 10\nengine smtbmc bitwuzla\n")
-        done = subprocess.run(["eqy", "-f", config], cwd=workdir, capture_output=True, text=True)
+        process = subprocess.Popen(["eqy", "-f", config], cwd=workdir, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, text=True)
+        try:
+            log = process.communicate(timeout=args.timeout)[0]
+            code = process.returncode
+        except subprocess.TimeoutExpired:
+            stop(process)
+            log = process.communicate()[0] + "eqy: wall-clock time-out\n"
+            code = None
         with open(os.path.join(workdir, "eqy.log"), "w") as handle:
-            handle.write(done.stdout + done.stderr)
-        proved = done.returncode == 0 and "DONE (PASS" in done.stdout
+            handle.write(log)
+        proved = code == 0 and "DONE (PASS" in log
         print(f"mutant {row['id']} {top}: " + ("equivalent" if proved else
-              f"not proven equivalent (eqy returned {done.returncode}, see {workdir}/eqy.log)"))
+              f"not proven equivalent (eqy returned {code}, see {workdir}/eqy.log)"))
         failures += 0 if proved else 1
     return 1 if failures else 0
+
+
+def copy(args):
+    """Write one row's mutant into a copy of rtl/ under --out and rename every
+    module of its unit with --suffix, so that a formal harness can hold the
+    product and the mutant side by side. --new gives other text for the
+    line, for a negative control."""
+    rows = selected(args)
+    if len(rows) != 1:
+        sys.exit("copy takes exactly one row")
+    row = dict(rows[0])
+    if args.new:
+        row["new"] = args.new
+    rtl_copy = apply(row, args.out)
+    if rtl_copy is None:
+        sys.exit(f"mutant {row['id']}: {GONE}")
+    files = sorted({path for pattern in UNITS[row["unit"]]
+                    for path in glob.glob(os.path.join(rtl_copy, pattern))})
+    names = set()
+    for path in files:
+        with open(path) as handle:
+            names.update(re.findall(r"^module\s+(\w+)", handle.read(), re.M))
+    module = re.compile(r"\b(" + "|".join(sorted(names)) + r")\b")
+    for path in files:
+        with open(path) as handle:
+            text = handle.read()
+        with open(path, "w") as handle:
+            handle.write(module.sub(lambda match: match.group(1) + args.suffix, text))
+    print(rtl_copy)
+    return 0
 
 
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     sub.add_parser("draw")
+    command = sub.add_parser("copy")
+    command.add_argument("--ids", required=True)
+    command.add_argument("--out", required=True)
+    command.add_argument("--suffix", default="_m")
+    command.add_argument("--new", default="")
     for name in ("ids", "run", "report", "eqy"):
         command = sub.add_parser(name)
         command.add_argument("--units", default="")
@@ -429,6 +510,8 @@ def main():
         return 0
     if args.command == "eqy":
         return eqy(args)
+    if args.command == "copy":
+        return copy(args)
     if args.command == "run":
         rows = selected(args)
         if not rows:
