@@ -5,11 +5,12 @@ FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= 4
 SBY ?= sby
 
-.PHONY: formal formal-regs formal-seq formal-sva
+.PHONY: formal formal-regs formal-seq formal-eqv formal-sva
 
 # sby exits non-zero on any failed task, so the summary gives the verdict
-formal: formal-regs formal-seq formal-sva
-	python3 $(FORMAL_DIR)/summary.py $(FORMAL_BUILD) $(FORMAL_DIR)/regs.sby $(FORMAL_DIR)/seq.sby
+formal: formal-regs formal-seq formal-eqv formal-sva
+	python3 $(FORMAL_DIR)/summary.py $(FORMAL_BUILD) $(FORMAL_DIR)/regs.sby $(FORMAL_DIR)/seq.sby \
+		$(FORMAL_DIR)/seq_eqv.sby
 
 formal-regs:
 	@mkdir -p $(FORMAL_BUILD)
@@ -20,6 +21,20 @@ formal-seq:
 	@mkdir -p $(FORMAL_BUILD)
 	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/seq seq.sby \
 		> $(FORMAL_BUILD)/seq.log 2>&1
+
+# Mutant row 29 against the product, each applied to its own copy of rtl/ here,
+# and a control copy whose step 83 names TMP0, which must fail
+EQV_BUILD := $(FORMAL_BUILD)/seq_eqv_files
+EQV_CONTROL := 7'd83: word = {PRODNT, XS, HS, MDNP, MDN, TMP0, LTWO, LSC, LSC, KZERO, NEXT, 1'b0, J0};
+
+formal-eqv:
+	@rm -rf $(EQV_BUILD) && mkdir -p $(EQV_BUILD)
+	cp -r $(RTL_DIR) $(EQV_BUILD)/rtl
+	python3 scripts/mutants.py copy --ids 29 --out $(EQV_BUILD)/mutant > /dev/null
+	python3 scripts/mutants.py copy --ids 29 --out $(EQV_BUILD)/control --new "$(EQV_CONTROL)" > /dev/null
+	cp $(FORMAL_DIR)/seq_eqv.sby $(FORMAL_DIR)/lkb_seq_step_eqv.sv $(EQV_BUILD)/
+	-cd $(EQV_BUILD) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/seq_eqv seq_eqv.sby \
+		> $(FORMAL_BUILD)/seq_eqv.log 2>&1
 
 # The unit testbenches with the property modules bound in
 FORMAL_REGS_SRC := $(RTL_DIR)/lkb_regs.v $(RTL_DIR)/lkb_axil_slave.v $(RTL_DIR)/lkb_axi_window.v \
