@@ -138,10 +138,19 @@ fires. A build error or a wall-clock time-out is an error, and an error fails
 whose line is gone leaves the table, and ``make mutants-draw`` then draws new
 rows to keep 30.
 
-Every unit's share runs in CI. Of the 30 rows, 29 are killed, none
-is waived, and row 29 survives as a known issue: eqy does not prove it
-equivalent (``python3 scripts/mutants.py eqy --ids 29``), and no test yet
-checks the slots that each issued operation names.
+Every unit's share runs in CI. Of the 30 rows, 29 are killed. Row 29
+survives and is waived, one of the two waivers that the requirements allow.
+Its mutant makes step 83 name its result as the accumulator of its chain.
+Step 84 does not read the accumulator and step 85 sets it as the product
+does, so no output of lkb_seq_step changes. ``make formal`` proves this from
+reset by k-induction with a stated invariant, in the formal build and at full
+size (``dv/formal/seq_eqv.sby``, on a mutant copy that ``scripts/mutants.py
+copy`` writes under ``build/``), but that proof is not part of CI. Its
+negative control, a copy whose step 83 names TMP0 instead of TMP1, differs at
+the ports within a few cycles of reset, and ``make formal`` fails if it ever
+stops failing. eqy does not prove the row (``python3 scripts/mutants.py eqy
+--ids 29``), because it partitions the design at the microcode word, which
+differs.
 
 Known issues
 ------------
