@@ -22,8 +22,9 @@ formal-seq:
 	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/seq seq.sby \
 		> $(FORMAL_BUILD)/seq.log 2>&1
 
-# Mutant row 29 against the product, each applied to its own copy of rtl/ here,
-# and a control copy whose step 83 names TMP0, which must fail
+# Mutant row 29 against the product, from reset. mutants.py writes the mutant
+# and a control copy whose step 83 names TMP0 under the build folder, and the
+# control must fail.
 EQV_BUILD := $(FORMAL_BUILD)/seq_eqv_files
 EQV_CONTROL := 7'd83: word = {PRODNT, XS, HS, MDNP, MDN, TMP0, LTWO, LSC, LSC, KZERO, NEXT, 1'b0, J0};
 
