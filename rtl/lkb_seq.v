@@ -715,7 +715,7 @@ module lkb_seq #(
         else if (issue_go) fl_veri_b_reg[1] <= !step_verify;
       end
 
-      if (issue_go) eq_b_reg <= 1'b1;
+      if (op_issue) eq_b_reg <= 1'b1;
       else if (fadd_done) eq_b_reg <= !flag_eq;
 
       desc_bad_reg <= (state_reg == S_ISSUE) && (desc_reg != step_desc);
