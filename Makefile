@@ -33,6 +33,7 @@ CI_FIRST :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
+-include dv/campaign/campaign.mk
 -include syn/syn.mk
 -include scripts/mutants.mk
 

@@ -66,5 +66,8 @@ package lkb_tb_pkg;
   `include "lkb_tests.svh"
   `include "lkb_fault_tests.svh"
   `include "lkb_perf_tests.svh"
+`ifdef LKB_CAMPAIGN
+  `include "lkb_camp_tests.svh"
+`endif
 
 endpackage

@@ -132,7 +132,11 @@ module lkb_tb_top;
 
   initial begin
     lkb_env env;
+`ifdef LKB_CAMPAIGN
+    lkb_camp_tests tests;
+`else
     lkb_perf_tests tests;
+`endif
     automatic string test_name = "crt";
     automatic string cases_dir = "dv/tests/cases";
     automatic int seed = 1;
