@@ -2,6 +2,7 @@
 
 #include <errno.h>
 #include <fcntl.h>
+#include <signal.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
@@ -13,9 +14,15 @@
 extern "C" {
 #endif
 
+#define LKB_CAMP_MAX_PARKED 4096
+
 static int results_fd = -1;
 static int alive;
 static int in_child;
+
+// Children that stopped themselves to run to the end of the job later
+static pid_t parked[LKB_CAMP_MAX_PARKED];
+static int parked_count;
 
 // Children still running, by process id, with the flip each one carries
 #define LKB_CAMP_MAX_PENDING 4096
@@ -39,9 +46,13 @@ int lkb_camp_open(const char* path) {
 
 static void reap(int options) {
   int status;
-  pid_t pid = waitpid(-1, &status, options);
+  pid_t pid = waitpid(-1, &status, options | WUNTRACED);
   if (pid <= 0) return;
   alive--;
+  if (WIFSTOPPED(status)) {
+    if (parked_count < LKB_CAMP_MAX_PARKED) parked[parked_count++] = pid;
+    return;
+  }
   for (int i = 0; i < LKB_CAMP_MAX_PENDING; i++) {
     if (pending_pid[i] != pid) continue;
     char line[128];
@@ -67,6 +78,7 @@ int lkb_camp_fork(int flip, int max_alive, const char* child_log) {
   if (pid == 0) {
     in_child = 1;
     alive = 0;
+    parked_count = 0;
     memset(pending_pid, 0, sizeof pending_pid);
     int log_fd = open(child_log[0] ? child_log : "/dev/null", O_WRONLY | O_CREAT | O_TRUNC, 0644);
     if (log_fd >= 0) {
@@ -86,8 +98,23 @@ int lkb_camp_fork(int flip, int max_alive, const char* child_log) {
   return 0;
 }
 
-void lkb_camp_wait_all(void) {
-  while (alive > 0) reap(0);
+// The parent has finished its own job, so the parked children run now, at
+// most max_alive at a time
+void lkb_camp_wait_all(int max_alive) {
+  while (alive > 0 || parked_count > 0) {
+    while (parked_count > 0 && alive < max_alive) {
+      kill(parked[--parked_count], SIGCONT);
+      alive++;
+    }
+    reap(0);
+  }
+}
+
+// A child whose run must go on to the end of the job stops here, so that it
+// does not hold a slot that the parent needs for the flips still to come
+void lkb_camp_park(void) {
+  fflush(stdout);
+  raise(SIGSTOP);
 }
 
 void lkb_camp_result(const char* text) { write_line(text); }

@@ -87,6 +87,8 @@ module lkb_camp_monitor (
     // operation issued before the flip had committed at the first of them.
     // The second commit is that of the operation in flight beside the first.
     if (cycle <= lkb_camp_ctl::mine.cycle || lkb_camp_ctl::converged) return;
+    lkb_camp_ctl::commits_since_flip++;
+    if (lkb_camp_ctl::commits_since_flip == lkb_camp_ctl::park_after) park();
     if (value != lkb_camp_ctl::commit_digest[index] || index + 1 < lkb_camp_ctl::issued_at_flip) begin
       lkb_camp_ctl::matched = 0;
       return;
@@ -101,6 +103,14 @@ module lkb_camp_monitor (
     if (lkb_camp_ctl::mine.flip % lkb_camp_ctl::confirm_every != 0)
       lkb_camp_child_exit(lkb_camp_ctl::result(
                           lkb_camp_ctl::alarms != 0 ? "recovered" : "no_effect", "-"));
+    park();
+  endtask
+
+  // A run that goes on to the end of the job waits until the parent's own job is done
+  task automatic park();
+    if (lkb_camp_ctl::parked) return;
+    lkb_camp_ctl::parked = 1;
+    lkb_camp_park();
   endtask
 
   task automatic start_flips(longint unsigned cycle);

@@ -6,7 +6,8 @@ import "DPI-C" function int lkb_camp_fork(
   input int max_alive,
   input string child_log
 );
-import "DPI-C" function void lkb_camp_wait_all();
+import "DPI-C" function void lkb_camp_wait_all(input int max_alive);
+import "DPI-C" function void lkb_camp_park();
 import "DPI-C" function void lkb_camp_result(input string text);
 import "DPI-C" function void lkb_camp_child_exit(input string text);
 
@@ -31,6 +32,7 @@ class lkb_camp_ctl;
   static int max_alive = 5;
   static string child_log_dir;
   static int confirm_every = 25;
+  static int park_after = 20;
 
   // Fault-free run: commit times and digests of the job
   static longint unsigned job_start;
@@ -55,6 +57,8 @@ class lkb_camp_ctl;
   static int issued_at_flip;
   static bit matched;
   static bit converged;
+  static bit parked;
+  static int commits_since_flip;
   static int converged_at = -1;
   static longint unsigned shift;
   static longint unsigned hang_limit;
@@ -190,6 +194,7 @@ class lkb_camp_tests extends lkb_perf_tests;
     void'($value$plusargs("CAMP_BLIND=%d", blind_bits));
     void'($value$plusargs("CAMP_MAX=%d", lkb_camp_ctl::max_alive));
     void'($value$plusargs("CAMP_CONFIRM=%d", lkb_camp_ctl::confirm_every));
+    void'($value$plusargs("CAMP_PARK=%d", lkb_camp_ctl::park_after));
     void'($value$plusargs("CAMP_CHILD_LOGS=%s", lkb_camp_ctl::child_log_dir));
     if (!$value$plusargs("CAMP_GOLDEN=%s", lkb_camp_ctl::golden_path)) begin
       lkb_report::check(0, "campaign: +CAMP_GOLDEN is required");
@@ -228,7 +233,7 @@ class lkb_camp_tests extends lkb_perf_tests;
              lkb_camp_ctl::commits);
     if (lkb_camp_ctl::mode == CAMP_GOLDEN) write_golden(lkb_camp_ctl::golden_path);
     else begin
-      lkb_camp_wait_all();
+      lkb_camp_wait_all(lkb_camp_ctl::max_alive + 1);
       lkb_report::check(lkb_camp_ctl::next_flip == lkb_camp_ctl::plan.size(), $sformatf(
                         "campaign: %0d of %0d planned flips were started",
                         lkb_camp_ctl::next_flip,
