@@ -133,6 +133,9 @@ module lkb_camp_monitor (
       lkb_camp_ctl::next_flip = 0;
       lkb_camp_ctl::issued_at_flip = lkb_camp_ctl::issues;
       lkb_camp_ctl::hang_limit = lkb_camp_ctl::job_end + (lkb_camp_ctl::job_end - lkb_camp_ctl::job_start) / 2;
+      // The bound checkers state fault-free invariants, which a flip may break
+      // on its way to an alarm, so a run is judged by its outcome alone
+      $assertoff;
       state.flip(entry.var_id, entry.position);
       return;
     end
