@@ -35,6 +35,7 @@ CI_FIRST :=
 -include dv/tb/top.mk
 -include syn/syn.mk
 -include scripts/mutants.mk
+-include dv/detect/detect.mk
 
 .PHONY: all lint test elab synth clean
 

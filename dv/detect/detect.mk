@@ -1,0 +1,71 @@
+# Detection coverage of single stuck-at faults with kyupy: make detect-pe, detect, detect-sample
+#
+# Each unit fragment dv/detect/<unit>-unit.mk calls detect_unit and adds its name to DETECT_UNITS.
+
+DETECT_DIR := $(BUILD)/detect
+DETECT_LIBS = $(filter-out %/fakeram7_2048x39.lib,$(SYN_WC_LIBS))
+DETECT_JOBS ?= 3
+DETECT_SAMPLE ?= 300
+DETECT_SEED ?= 1
+DETECT_PY ?= python3
+DETECT_UNITS :=
+
+# Top-level model with the trace recorders, on the library PE of the full-size model
+DETECT_REC_SRC := $(sort $(wildcard dv/detect/*.sv))
+DETECT_MODEL := $(DETECT_DIR)/top/Vlkb_tb_top
+
+$(DETECT_MODEL): $(TOP_PE_LIB) $(TOP_TB_DEPS) $(DETECT_REC_SRC)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_VFLAGS) $(TOP_DEFS_full) $(filter-out %/lkb_mmpe.v,$(call TOP_FILES,full)) \
+	  $(TOP_PE_DIR)/lkb_mmpe.sv $(abspath $(TOP_PE_LIB)) $(filter-out $(TOP_PE_CHECKERS),$(TOP_CHECKERS)) \
+	  $(TOP_FULL_TB_SRC) $(DETECT_REC_SRC) --Mdir $(@D) -o Vlkb_tb_top > $(@D)/build.log 2>&1 \
+	  || (tail -n 40 $(@D)/build.log; exit 1)
+
+# $(1) unit, $(2) module, $(3) synthesis target. The unit fragment gives the trace rule of
+# $(DETECT_DIR)/$(1).trace and the spec dv/detect/$(1).json.
+#
+# The netlist keeps the hierarchy of the duplicates, so it is flattened first, with no
+# optimisation pass, because kyupy reads flat structural Verilog only.
+define detect_unit
+DETECT_UNITS += $(1)
+DETECT_NETLIST_$(1) := $$(abspath $$(BUILD))/syn/$(2)/results/asap7/$(2)/base/1_2_yosys.v
+
+$$(DETECT_NETLIST_$(1)): $$(TOP_RTL_DEPS) $$(wildcard syn/*)
+	$$(MAKE) $(3) || test -s $$@
+
+$$(DETECT_DIR)/$(1)_flat.v: $$(DETECT_NETLIST_$(1))
+	@mkdir -p $$(@D)
+	{ $$(foreach lib,$$(DETECT_LIBS),echo "read_liberty -lib $$(lib)";) \
+	  echo "read_verilog $$<"; echo "hierarchy -top $(2)"; \
+	  echo "setattr -mod -unset keep_hierarchy *"; echo "flatten"; echo "hierarchy -top $(2)"; \
+	  echo "write_verilog -noattr $$@"; } > $$(DETECT_DIR)/$(1)_flat.ys
+	$$(YOSYS) -q -l $$(DETECT_DIR)/$(1)_flat.log $$(DETECT_DIR)/$(1)_flat.ys
+
+DETECT_ARGS_$(1) = --netlist $$(DETECT_DIR)/$(1)_flat.v --liberty $$(DETECT_LIBS) \
+  --techlib $$(DETECT_DIR)/$(1).tlib --trace $$(DETECT_DIR)/$(1).trace --spec dv/detect/$(1).json \
+  --jobs $$(DETECT_JOBS)
+
+.PHONY: detect-$(1) detect-sample-$(1)
+
+detect-$(1): $$(DETECT_DIR)/$(1)_flat.v $$(DETECT_DIR)/$(1).trace
+	$$(DETECT_PY) scripts/detect.py $$(DETECT_ARGS_$(1)) --report $$(DETECT_DIR)/$(1).report
+
+detect-sample-$(1): $$(DETECT_DIR)/$(1)_flat.v $$(DETECT_DIR)/$(1).trace
+	$$(DETECT_PY) scripts/detect.py $$(DETECT_ARGS_$(1)) --report $$(DETECT_DIR)/$(1)-sample.report \
+	  --sample $$(DETECT_SAMPLE) --seed $$(DETECT_SEED) --machines 512
+endef
+
+-include $(sort $(wildcard dv/detect/*-unit.mk))
+
+.PHONY: detect detect-sample
+
+# Every unit runs even when one misses the target, so that every list of misses is printed
+detect:
+	@failed=""; for unit in $(DETECT_UNITS); do \
+	  $(MAKE) --no-print-directory detect-$$unit || failed="$$failed $$unit"; done; \
+	if [ -n "$$failed" ]; then echo "detect: failed for$$failed"; exit 1; fi
+	@echo "detect: every unit meets the detection target"
+
+detect-sample: $(addprefix detect-sample-,$(DETECT_UNITS))
+	@test -n "$(DETECT_UNITS)" || { echo "detect-sample: no unit fragments"; exit 1; }
+	@echo "detect-sample: every sampled unit meets the detection target"

@@ -1,0 +1,1004 @@
+#!/usr/bin/env python3
+"""Detection coverage of single stuck-at faults in a synthesized unit, with kyupy."""
+
+import argparse
+import copy
+import gzip
+import itertools
+import json
+import multiprocessing
+import os
+import pickle
+import random
+import re
+import sys
+import time
+
+import numpy as np
+
+os.environ.setdefault("NUMBA_CACHE_DIR", "/tmp/numba-cache")
+
+from kyupy import logic_sim, sim, verilog  # noqa: E402
+from kyupy.techlib import TechLib  # noqa: E402
+
+INFINITE = 1 << 40
+
+
+def fail(message):
+    print(f"detect: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+# Liberty reader
+
+
+def read_text(path):
+    opener = gzip.open if path.endswith(".gz") else open
+    with opener(path, "rt") as handle:
+        return handle.read()
+
+
+def group_body(text, start):
+    """Text between the brace at or after start and its match."""
+    open_at = text.index("{", start)
+    depth = 0
+    for position in range(open_at, len(text)):
+        char = text[position]
+        if char == "{":
+            depth += 1
+        elif char == "}":
+            depth -= 1
+            if depth == 0:
+                return text[open_at + 1:position]
+    raise ValueError("unbalanced braces")
+
+
+def top_groups(body, kind):
+    """Name and body of every group of one kind directly inside body."""
+    found = []
+    pattern = re.compile(r"\b" + kind + r"\s*\(([^)]*)\)\s*\{")
+    depth = 0
+    position = 0
+    while position < len(body):
+        char = body[position]
+        if char == "{":
+            depth += 1
+        elif char == "}":
+            depth -= 1
+        elif depth == 0:
+            match = pattern.match(body, position)
+            if match and (position == 0 or not (body[position - 1].isalnum() or body[position - 1] == "_")):
+                inner = group_body(body, match.start())
+                found.append((match.group(1).strip().strip('"'), inner))
+                position = match.end() + len(inner) + 1
+                continue
+        position += 1
+    return found
+
+
+def attribute(body, name):
+    match = re.search(r"(?<![\w])" + name + r"\s*:\s*(\"[^\"]*\"|[^;\s]+)\s*;", body)
+    return match.group(1).strip('"') if match else None
+
+
+def own_attributes(body):
+    """The body with nested groups removed, so attributes of sub-groups are not seen."""
+    out = []
+    depth = 0
+    for char in body:
+        if char == "{":
+            depth += 1
+        elif char == "}":
+            depth -= 1
+        elif depth == 0:
+            out.append(char)
+    return "".join(out)
+
+
+def read_cells(liberty_paths, wanted):
+    """Pins, functions and state elements of the wanted cells."""
+    cells = {}
+    for path in liberty_paths:
+        text = read_text(path)
+        for match in re.finditer(r"\bcell\s*\(\s*\"?([\w$]+)\"?\s*\)\s*\{", text):
+            name = match.group(1)
+            if name not in wanted or name in cells:
+                continue
+            body = group_body(text, match.start())
+            cell = {"pins": [], "functions": {}, "clocks": set(), "state": None, "other": []}
+            for pin_name, pin_body in top_groups(body, "pin"):
+                own = own_attributes(pin_body)
+                direction = attribute(own, "direction")
+                cell["pins"].append((pin_name, direction))
+                function = attribute(own, "function")
+                if direction == "output" and function is not None:
+                    cell["functions"][pin_name] = function
+                if attribute(own, "clock") == "true":
+                    cell["clocks"].add(pin_name)
+            for kind in ("latch", "statetable", "clock_gating_integrated_cell"):
+                if re.search(r"\b" + kind + r"\b", body):
+                    cell["other"].append(kind)
+            flops = top_groups(body, "ff")
+            if len(flops) > 1:
+                cell["other"].append("two ff groups")
+            for state_names, flop_body in flops:
+                own = own_attributes(flop_body)
+                names = [n.strip() for n in state_names.split(",")]
+                cell["state"] = {
+                    "names": names,
+                    "clocked_on": attribute(own, "clocked_on"),
+                    "next_state": attribute(own, "next_state"),
+                    "clear": attribute(own, "clear"),
+                    "preset": attribute(own, "preset"),
+                }
+                cell["clocks"].add((attribute(own, "clocked_on") or "").strip())
+            cells[name] = cell
+    return cells
+
+
+# Liberty functions
+
+
+def parse_function(text):
+    """Liberty boolean expression as a nested tuple tree."""
+    tokens = re.findall(r"[A-Za-z_][\w\[\]]*|[01]|[!'()*&+|^]", text)
+    position = 0
+
+    def peek():
+        return tokens[position] if position < len(tokens) else None
+
+    def take():
+        nonlocal position
+        position += 1
+        return tokens[position - 1]
+
+    def primary():
+        token = take()
+        if token == "!":
+            return ("not", primary())
+        if token == "(":
+            inner = expr_or()
+            if take() != ")":
+                raise ValueError(f"bad function {text}")
+            node = inner
+        elif token in ("0", "1"):
+            node = ("const", int(token))
+        else:
+            node = ("var", token)
+        while peek() == "'":
+            take()
+            node = ("not", node)
+        return node
+
+    def term_and():
+        node = primary()
+        while True:
+            if peek() in ("*", "&"):
+                take()
+                node = ("and", node, primary())
+            elif peek() is not None and peek() not in (")", "+", "|", "^"):
+                node = ("and", node, primary())
+            else:
+                return node
+
+    def term_xor():
+        node = term_and()
+        while peek() == "^":
+            take()
+            node = ("xor", node, term_and())
+        return node
+
+    def expr_or():
+        node = term_xor()
+        while peek() in ("+", "|"):
+            take()
+            node = ("or", node, term_xor())
+        return node
+
+    tree = expr_or()
+    if position != len(tokens):
+        raise ValueError(f"bad function {text}")
+    return tree
+
+
+def evaluate(tree, values):
+    kind = tree[0]
+    if kind == "var":
+        return values[tree[1]]
+    if kind == "const":
+        return tree[1]
+    if kind == "not":
+        return 1 - evaluate(tree[1], values)
+    left = evaluate(tree[1], values)
+    right = evaluate(tree[2], values)
+    if kind == "and":
+        return left & right
+    if kind == "or":
+        return left | right
+    return left ^ right
+
+
+def truth_table(tree, inputs):
+    table = 0
+    for row in range(1 << len(inputs)):
+        values = {name: (row >> k) & 1 for k, name in enumerate(inputs)}
+        table |= evaluate(tree, values) << row
+    return table
+
+
+PRIMITIVES = [
+    ("BUF1", 1, lambda v: v[0]),
+    ("AND2", 2, lambda v: v[0] & v[1]),
+    ("AND3", 3, lambda v: v[0] & v[1] & v[2]),
+    ("AND4", 4, lambda v: v[0] & v[1] & v[2] & v[3]),
+    ("OR2", 2, lambda v: v[0] | v[1]),
+    ("OR3", 3, lambda v: v[0] | v[1] | v[2]),
+    ("OR4", 4, lambda v: v[0] | v[1] | v[2] | v[3]),
+    ("XOR2", 2, lambda v: v[0] ^ v[1]),
+    ("XOR3", 3, lambda v: v[0] ^ v[1] ^ v[2]),
+    ("AO21", 3, lambda v: (v[0] & v[1]) | v[2]),
+    ("OA21", 3, lambda v: (v[0] | v[1]) & v[2]),
+    ("AO22", 4, lambda v: (v[0] & v[1]) | (v[2] & v[3])),
+    ("OA22", 4, lambda v: (v[0] | v[1]) & (v[2] | v[3])),
+    ("AO211", 4, lambda v: (v[0] & v[1]) | v[2] | v[3]),
+    ("OA211", 4, lambda v: (v[0] | v[1]) & v[2] & v[3]),
+    ("MUX21", 3, lambda v: v[1] if v[2] else v[0]),
+]
+INVERTED = {
+    "BUF1": "INV1", "AND2": "NAND2", "AND3": "NAND3", "AND4": "NAND4", "OR2": "NOR2",
+    "OR3": "NOR3", "OR4": "NOR4", "XOR2": "XNOR2", "XOR3": "XNOR3", "AO21": "AOI21",
+    "OA21": "OAI21", "AO22": "AOI22", "OA22": "OAI22", "AO211": "AOI211", "OA211": "OAI211",
+}
+
+
+MAJORITY = 0b11101000
+
+
+def match_primitive(table, inputs):
+    """A single kyupy primitive, with its input order, that computes the table."""
+    count = len(inputs)
+    for name, arity, function in PRIMITIVES:
+        if arity != count:
+            continue
+        for order in itertools.permutations(range(count)):
+            plain = 0
+            for row in range(1 << count):
+                bits = [(row >> order[k]) & 1 for k in range(count)]
+                plain |= function(bits) << row
+            if plain == table:
+                return name, [inputs[k] for k in order]
+            if name in INVERTED and plain ^ ((1 << (1 << count)) - 1) == table:
+                return INVERTED[name], [inputs[k] for k in order]
+    return None
+
+
+class GateWriter:
+    """Bench statements for one cell, built from expression trees with named internal nets."""
+
+    def __init__(self, prefix):
+        self.prefix = prefix
+        self.count = 0
+        self.lines = []
+        self.inverted = {}
+
+    def net(self):
+        self.count += 1
+        return f"{self.prefix}{self.count}"
+
+    def emit(self, target, kind, operands):
+        self.lines.append(f"{target}={kind}({','.join(operands)})")
+        return target
+
+    def build(self, tree, target=None):
+        kind = tree[0]
+        if kind == "var":
+            return self.emit(target, "BUF1", [tree[1]]) if target else tree[1]
+        if kind == "const":
+            return self.emit(target or self.net(), f"__const{tree[1]}__", [])
+        if kind == "not":
+            inner = tree[1]
+            if inner[0] == "var" and target is None:
+                if inner[1] not in self.inverted:
+                    self.inverted[inner[1]] = self.emit(self.net(), "INV1", [inner[1]])
+                return self.inverted[inner[1]]
+            return self.emit(target or self.net(), "INV1", [self.build(inner)])
+        operands = []
+
+        def flatten(node):
+            if node[0] == kind and kind != "xor":
+                flatten(node[1])
+                flatten(node[2])
+            else:
+                operands.append(self.build(node))
+
+        flatten(tree)
+        if kind == "xor":
+            return self.emit(target or self.net(), "XOR2", operands)
+        gate = {"and": "AND", "or": "OR"}[kind]
+        while len(operands) > 4:
+            operands = [self.emit(self.net(), f"{gate}{len(chunk)}", chunk) if len(chunk) > 1 else chunk[0]
+                        for chunk in (operands[k:k + 4] for k in range(0, len(operands), 4))]
+        return self.emit(target or self.net(), f"{gate}{len(operands)}", operands)
+
+
+def cell_statement(name, cell):
+    """One TechLib entry in kyupy's bench-like syntax."""
+    if cell["other"]:
+        raise ValueError(f"cell {name} has {', '.join(cell['other'])}, which the engine does not model")
+    inputs = [pin for pin, direction in cell["pins"] if direction == "input"]
+    outputs = [pin for pin, direction in cell["pins"] if direction == "output"]
+    writer = GateWriter("n_")
+    state = cell["state"]
+    if state is not None:
+        if state["clear"] or state["preset"]:
+            raise ValueError(f"cell {name} has an asynchronous clear or preset")
+        clock = state["clocked_on"].strip()
+        if not re.fullmatch(r"\w+", clock):
+            raise ValueError(f"cell {name} is clocked on {clock}, not a rising edge")
+        data = writer.build(parse_function(state["next_state"]))
+        writer.emit("n_state", "DFF", [data, clock])
+    for pin in outputs:
+        function = cell["functions"].get(pin)
+        if function is None:
+            raise ValueError(f"output {pin} of cell {name} has no function")
+        tree = parse_function(function)
+        if state is not None:
+            names = state["names"]
+            substitute = {names[0]: ("var", "n_state")}
+            if len(names) > 1:
+                substitute[names[1]] = ("not", ("var", "n_state"))
+
+            def replace(node):
+                if node[0] == "var":
+                    return substitute.get(node[1], node)
+                if node[0] == "const":
+                    return node
+                return (node[0],) + tuple(replace(child) for child in node[1:])
+
+            tree = replace(tree)
+            writer.build(tree, target=pin)
+            continue
+        used = [pin_name for pin_name in inputs if re.search(r"\b" + re.escape(pin_name) + r"\b", function)]
+        table = truth_table(tree, used) if len(used) <= 6 else None
+        matched = match_primitive(table, used) if 0 < len(used) <= 4 else None
+        if matched:
+            writer.emit(pin, matched[0], matched[1])
+        elif len(used) == 3 and table == MAJORITY:
+            either = writer.emit(writer.net(), "OR2", used[:2])
+            writer.emit(pin, "AO21", [used[0], used[1], writer.emit(writer.net(), "AND2", [either, used[2]])])
+        else:
+            writer.build(tree, target=pin)
+    listed = " ".join(writer.lines)
+    for pin in inputs:
+        if not re.search(r"[(,]" + re.escape(pin) + r"[,)]", listed):
+            raise ValueError(f"input {pin} of cell {name} is not used by any function")
+    return f"{name} input({','.join(inputs)}) output({','.join(outputs)}) {listed} ;"
+
+
+def build_techlib(liberty_paths, netlist_text, out_path):
+    kinds = set(re.findall(r"^\s*(\w+)\s+\\?[\w.$\[\]]+\s*\(", netlist_text, re.M))
+    kinds -= {"module", "input", "output", "wire", "assign", "inout", "endmodule"}
+    cells = read_cells(liberty_paths, kinds)
+    missing = sorted(kinds - set(cells))
+    if missing:
+        fail(f"cells not found in the Liberty files: {' '.join(missing)}")
+    statements = [cell_statement(name, cells[name]) for name in sorted(cells)]
+    text = "\n".join(statements) + "\n"
+    with open(out_path, "w") as handle:
+        handle.write("# kyupy TechLib generated by scripts/detect.py from the ASAP7 Liberty functions\n")
+        handle.write(text)
+    clocks = {name: cells[name]["clocks"] for name in cells}
+    return text, clocks
+
+
+# Trace and spec
+
+
+def read_trace(path):
+    columns = []
+    rows = []
+    unknown = []
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            if line.startswith("#"):
+                fields = line[1:].split()
+                if not fields:
+                    continue
+                if fields[0] in ("in", "out") and len(fields) == 3:
+                    columns.append((fields[0], fields[1], int(fields[2])))
+                elif fields[0] == "mark" and len(fields) == 2:
+                    columns.append(("mark", fields[1], 1))
+                else:
+                    fail(f"{path}:{number}: unparsed header line")
+                continue
+            values = line.split()
+            if not values:
+                continue
+            if len(values) != len(columns):
+                fail(f"{path}:{number}: {len(values)} columns, the header has {len(columns)}")
+            try:
+                rows.append([int(value.replace("x", "0"), 16) for value in values])
+            except ValueError:
+                fail(f"{path}:{number}: unparsed value")
+            for index, value in enumerate(values):
+                if "x" in value:
+                    unknown.append((len(rows) - 1, columns[index][1]))
+    if not rows:
+        fail(f"{path}: no cycles")
+    bits = {}
+    for index, (_, name, width) in enumerate(columns):
+        values = [row[index] for row in rows]
+        matrix = np.zeros((len(rows), width), dtype=np.uint8)
+        for bit in range(width):
+            matrix[:, bit] = [(value >> bit) & 1 for value in values]
+        bits[name] = matrix
+    return columns, bits, len(rows), unknown
+
+
+def port_bits(reference, widths):
+    """Port name with an optional [i] or [hi:lo] select, as (port, bit) pairs."""
+    match = re.fullmatch(r"(\w+)(?:\[(\d+)(?::(\d+))?\])?", reference)
+    if not match:
+        fail(f"bad port reference {reference}")
+    name = match.group(1)
+    if name not in widths:
+        fail(f"spec names {name}, which is not a trace column")
+    if match.group(2) is None:
+        return [(name, bit) for bit in range(widths[name])]
+    high = int(match.group(2))
+    low = int(match.group(3)) if match.group(3) is not None else high
+    if high >= widths[name] or low > high:
+        fail(f"select {reference} is outside the port")
+    return [(name, bit) for bit in range(low, high + 1)]
+
+
+# Circuit, fault sites and injection
+
+
+def netlist_bit(name, bit, width):
+    return f"{name}[{bit}]" if width > 1 else name
+
+
+def load_circuit(netlist_path, techlib_text):
+    tlib = TechLib(techlib_text)
+    with open(netlist_path) as handle:
+        text = handle.read()
+    circuit = verilog.parse(text, tlib=tlib)
+    return circuit, tlib
+
+
+def remove_unread(circuit, tlib):
+    """Removes nets that nothing reads and the cells that drive only such nets.
+
+    Yosys keeps alias wires of flattened buses that no cell reads. kyupy's scheduler releases a
+    net only when every branch of it has been scheduled, so one unread alias would leave its
+    whole input cone out of the simulation. Cells with no read output are returned, because
+    their pins stay fault sites that can have no effect.
+    """
+    ios = set(circuit.io_nodes)
+    dead_cells = []
+    changed = True
+    while changed:
+        changed = False
+        for node in list(circuit.nodes):
+            if node in ios or node.circuit is None:
+                continue
+            if any(line is not None for line in node.outs):
+                continue
+            if node.kind != "__fork__" and node.kind not in tlib.cells:
+                continue
+            if node.kind != "__fork__":
+                dead_cells.append((node.name, node.kind, [line is not None for line in node.ins]))
+            for line in list(node.ins):
+                if line is not None:
+                    line.remove()
+            node.remove()
+            changed = True
+    return dead_cells
+
+
+def fault_sites(circuit, tlib, clocks):
+    """Collapsed stuck-at sites as (line, names), and the fault count before collapsing.
+
+    A net with one reader is one line after the one-to-one forks are removed, so the driver's
+    output fault and the reader's input fault land on the same line and count once. Pins of
+    cells that nothing reads get sites without a line.
+    """
+    dead_cells = remove_unread(circuit, tlib)
+    circuit.eliminate_1to1_forks()
+    cells = [node for node in circuit.cells.values() if node.kind in tlib.cells]
+    sites = {}
+    pins_total = 0
+    for name, kind, inputs in dead_cells:
+        if kind.startswith("TIE"):
+            continue
+        for position, connected in enumerate(inputs):
+            pin = tlib.pin_name(kind, position, False)
+            if connected and pin not in clocks.get(kind, set()):
+                pins_total += 1
+                sites[("dead", name, pin)] = [None, [f"{name}/{pin}"]]
+
+    def is_tie(node):
+        return node.kind.startswith("TIE") or node.kind.startswith("__const")
+
+    def pin_label(node, position, output):
+        return f"{node.name}/{tlib.pin_name(node.kind, position, output)}"
+
+    for node in cells:
+        if is_tie(node):
+            continue
+        for position, line in enumerate(node.outs):
+            if line is None:
+                continue
+            pins_total += 1
+            sites.setdefault(id(line), [line, []])[1].append(pin_label(node, position, True))
+        for position, line in enumerate(node.ins):
+            if line is None:
+                continue
+            if tlib.pin_name(node.kind, position, False) in clocks.get(node.kind, set()):
+                continue
+            pins_total += 1
+            sites.setdefault(id(line), [line, []])[1].append(pin_label(node, position, False))
+    return list(sites.values()), 2 * pins_total
+
+
+def forward_lines(line):
+    """The line and every line it reaches through forks (a pin read by several gates of a cell)."""
+    lines = [line.index]
+    if line.reader.kind == "__fork__":
+        for branch in line.reader.outs:
+            if branch is not None:
+                lines += forward_lines(branch)
+    return lines
+
+
+class Engine:
+    """Fault-parallel sequential simulation of one netlist against one trace."""
+
+    def __init__(self, netlist, techlib_text, clocks, trace, spec):
+        circuit, tlib = load_circuit(netlist, techlib_text)
+        unknown = sorted({n.kind for n in circuit.cells.values()
+                          if n.kind not in tlib.cells and n.kind not in ("input", "output")
+                          and not n.kind.startswith("__const")})
+        if unknown:
+            fail(f"netlist cells without a TechLib entry: {' '.join(unknown)}")
+        self.sites, self.faults_uncollapsed = fault_sites(circuit, tlib, clocks)
+        circuit.resolve_tlib_cells(tlib)
+        self.circuit = circuit
+        self.site_lines = np.array([entry[0].index if entry[0] is not None else -1 for entry in self.sites],
+                                   dtype=np.int64)
+        self.site_names = [entry[1] for entry in self.sites]
+        self.base = logic_sim.LogicSim(circuit, sims=8, m=2, strip_forks=True)
+        self.ops_model = self.base
+        producer = np.full(len(self.base.c_locs), -1, dtype=np.int64)
+        producer[self.base.ops[:, 1]] = np.arange(len(self.base.ops))
+        # Outputs and flops read their line through their own c_locs entry, so a private copy of
+        # a line they read must move that entry as well
+        self.port_entry = {node.ins[0].index: self.base.ppo_offset + position
+                           for position, node in enumerate(circuit.s_nodes) if len(node.ins) > 0}
+        self.poppo_entries = self.base.ppo_offset + self.base.poppo_s_locs
+        self.site_stem = np.full(len(self.sites), -1, dtype=np.int64)
+        self.site_op = np.full(len(self.sites), -1, dtype=np.int64)
+        self.site_private = [[] for _ in self.sites]
+        for site, (line, _) in enumerate(self.sites):
+            if line is None:
+                continue
+            stem = line
+            while stem.driver.kind == "__fork__":
+                stem = stem.driver.ins[0]
+            self.site_stem[site] = stem.index
+            self.site_op[site] = producer[stem.index]
+            if stem is not line:
+                self.site_private[site] = forward_lines(line)
+
+        self.columns, self.bits, self.cycles, self.unknown = trace
+        self.spec = spec
+        self.widths = {name: width for _, name, width in self.columns}
+        self.setup_ports()
+        self.setup_checks()
+
+    def setup_ports(self):
+        io_index = {node.name: k for k, node in enumerate(self.circuit.io_nodes)}
+        clock = self.spec.get("clock")
+        self.in_cols = []
+        self.out_cols = []
+        seen_in = set()
+        for kind, name, width in self.columns:
+            if kind == "mark":
+                continue
+            for bit in range(width):
+                port = netlist_bit(name, bit, width)
+                if port not in io_index:
+                    fail(f"trace port {port} is not a port of the netlist")
+                entry = (io_index[port], name, bit)
+                (self.in_cols if kind == "in" else self.out_cols).append(entry)
+                if kind == "in":
+                    seen_in.add(port)
+        for node in self.circuit.io_nodes:
+            if node.kind == "input" and node.name not in seen_in and node.name != clock:
+                fail(f"netlist input {node.name} has no trace column")
+        outs_seen = {netlist_bit(n, b, self.widths[n]) for _, n, b in self.out_cols}
+        for node in self.circuit.io_nodes:
+            if node.kind == "output" and node.name not in outs_seen:
+                fail(f"netlist output {node.name} has no trace column")
+        self.in_index = np.array([k for k, _, _ in self.in_cols], dtype=np.int64)
+        self.out_index = np.array([k for k, _, _ in self.out_cols], dtype=np.int64)
+        self.in_values = np.stack([self.bits[n][:, b] for _, n, b in self.in_cols], axis=1)
+        self.out_values = np.stack([self.bits[n][:, b] for _, n, b in self.out_cols], axis=1)
+        self.out_row = {(n, b): k for k, (_, n, b) in enumerate(self.out_cols)}
+
+        reset = self.spec.get("reset", "rst_n")
+        if reset not in self.bits:
+            fail(f"reset {reset} is not a trace column")
+        reset_bits = self.bits[reset][:, 0]
+        low = 0
+        while low < self.cycles and reset_bits[low] == 0:
+            low += 1
+        if low < 4:
+            fail(f"the trace holds reset for {low} cycles, at least 4 are needed")
+        self.first_cycle = low
+
+        # X is allowed only in outputs and marks during the reset cycles, which are not compared
+        inputs = {name for kind, name, _ in self.columns if kind == "in"}
+        for row, name in self.unknown:
+            if name in inputs or row >= low:
+                fail(f"trace column {name} is X at cycle {row}")
+
+    def rows_of(self, reference):
+        rows = []
+        for name, bit in port_bits(reference, self.widths):
+            if (name, bit) not in self.out_row:
+                fail(f"{reference} is not an output of the unit")
+            rows.append(self.out_row[(name, bit)])
+        return rows
+
+    def column(self, name):
+        if name not in self.bits or self.bits[name].shape[1] != 1:
+            fail(f"{name} is not a one-bit trace column")
+        return self.bits[name][:, 0]
+
+    def setup_checks(self):
+        self.groups = []
+        for group in self.spec.get("results", []):
+            rows = [row for port in group["ports"] for row in self.rows_of(port)]
+            valid = self.rows_of(group["valid"])[0] if group.get("valid") else None
+            if "consume" in group:
+                consume = self.column(group["consume"])
+            else:
+                consume = np.zeros(self.cycles, dtype=np.uint8)
+            next_consume = np.full(self.cycles, self.cycles, dtype=np.int64)
+            upcoming = self.cycles
+            for cycle in range(self.cycles - 1, -1, -1):
+                if consume[cycle]:
+                    upcoming = cycle
+                next_consume[cycle] = upcoming
+            labels = [f"{name}[{bit}]" for port in group["ports"] for name, bit in port_bits(port, self.widths)]
+            self.groups.append({"rows": np.array(rows), "valid": valid, "next": next_consume,
+                                "labels": labels, "name": "/".join(group["ports"])})
+        self.alarm_rows = np.array([row for port in self.spec.get("alarms", []) for row in self.rows_of(port)],
+                                   dtype=np.int64)
+        self.alarm_lead = int(self.spec.get("alarm_lead", 0))
+        self.parity = []
+        for entry in self.spec.get("parity", []):
+            data = [row for port in entry["data"] for row in self.rows_of(port)]
+            parity = self.rows_of(entry["parity"])
+            valid = self.rows_of(entry["valid"])[0] if entry.get("valid") else None
+            self.parity.append((np.array(data + parity), valid, 255 if entry.get("odd") else 0,
+                                int(entry.get("lead", 0))))
+        if not self.groups:
+            fail("the spec lists no results")
+        if len(self.alarm_rows) == 0 and not self.parity:
+            fail("the spec lists no alarms and no parity checks")
+        # Alarm sources as (rows, lead): one for the alarm ports, one per parity entry
+        self.leads = sorted({self.alarm_lead} | {entry[3] for entry in self.parity})
+
+    def simulator(self, faults, machines):
+        """A kyupy LogicSim whose op list carries one injection gate per fault site of the batch.
+
+        Machine 0 is fault-free and machine k carries faults[k-1]. The gate AO21(line, keep, force)
+        follows the op that drives the site's net, where keep clears the value in the stuck-at-0
+        machines and force sets it in the stuck-at-1 machines. A fanout branch gets a private copy
+        of its net, so only its own reader sees the fault.
+        """
+        model = self.base
+        logic = copy.copy(model)
+        nbytes = (machines + 7) // 8
+        site_of = {}
+        for machine, (site, value) in enumerate(faults, 1):
+            site_of.setdefault(site, []).append((machine, value))
+        sites = [site for site in site_of if self.site_op[site] >= 0]
+        private = sum(1 for site in sites if self.site_private[site])
+        base_len = model.c_len
+        extra = 2 * len(sites) + private
+        c = np.zeros((base_len + extra, 1, nbytes), dtype=np.uint8)
+        extra_line = len(model.c_locs)
+        locs = np.concatenate([model.c_locs, base_len + np.arange(extra, dtype=model.c_locs.dtype)])
+        new_rows = []
+        positions = []
+        branches = []
+        spare = extra_line + 2 * len(sites)
+        for k, site in enumerate(sites):
+            keep = extra_line + 2 * k
+            force = keep + 1
+            keep_mask = np.full(nbytes, 255, dtype=np.uint8)
+            force_mask = np.zeros(nbytes, dtype=np.uint8)
+            for machine, value in site_of[site]:
+                if value:
+                    force_mask[machine >> 3] |= np.uint8(1 << (machine & 7))
+                else:
+                    keep_mask[machine >> 3] &= np.uint8(~(1 << (machine & 7)) & 255)
+            c[locs[keep], 0] = keep_mask
+            c[locs[force], 0] = force_mask
+            stem = self.site_stem[site]
+            target = stem
+            if self.site_private[site]:
+                target = self.site_private[site][0]
+                locs[self.site_private[site]] = locs[spare]
+                for line in self.site_private[site]:
+                    if line in self.port_entry:
+                        locs[self.port_entry[line]] = locs[spare]
+                spare += 1
+            row = np.zeros(model.ops.shape[1], dtype=model.ops.dtype)
+            row[:6] = (sim.AO21, target, stem, keep, force, model.zero_idx)
+            new_rows.append(row)
+            positions.append(self.site_op[site] + 1)
+            branches.append(target != stem)
+        if new_rows:
+            # A branch copies its net after the net's own fault is in, so the branch sees it too
+            order = np.lexsort((np.array(branches), np.array(positions)))
+            logic.ops = np.insert(model.ops, np.array(positions)[order], np.array(new_rows)[order], axis=0)
+        if private:
+            logic.poppo_c_locs = locs[self.poppo_entries]
+        logic.c_locs = locs
+        logic.c = c
+        logic.s = np.zeros((2, model.s_len, 3, nbytes), dtype=np.uint8)
+        logic.sims = machines
+        return logic
+
+    def run(self, faults, machines):
+        """Simulates one batch: per-machine first corruption, consume and alarm cycles, and a
+        message if machine 0 ever differs from the trace."""
+        logic = self.simulator(faults, machines)
+        nbytes = logic.c.shape[-1]
+        total = machines
+        corrupted = np.zeros(nbytes, dtype=np.uint8)
+        group_hit = [np.zeros(nbytes, dtype=np.uint8) for _ in self.groups]
+        alarmed = {lead: np.zeros(nbytes, dtype=np.uint8) for lead in self.leads}
+        first_corrupt = np.full(total, -1, dtype=np.int64)
+        first_port = [""] * total
+        earliest_consume = np.full(total, INFINITE, dtype=np.int64)
+        first_alarm = np.full(total, INFINITE, dtype=np.int64)
+        ppio = logic.ppio_s_locs
+        previous_inputs = None
+        stable = False
+        mismatch = None
+        cycle = 0
+        while cycle < self.cycles:
+            inputs = self.in_values[cycle]
+            if stable and previous_inputs is not None and np.array_equal(inputs, previous_inputs):
+                # Same inputs and a state that did not change last cycle: nothing changes in any
+                # machine, so the cycle is the previous one again
+                mismatch = mismatch or self.check_good(outputs, cycle)
+                cycle += 1
+                continue
+            logic.s[0, self.in_index, 0, :] = inputs[:, None] * np.uint8(255)
+            state_before = logic.s[0, ppio, 0, :].copy()
+            logic.s_to_c()
+            logic.c_prop()
+            logic.c_to_s()
+            outputs = logic.s[1, self.out_index, 0, :].copy()
+            logic.s_ppo_to_ppi()
+            stable = np.array_equal(state_before, logic.s[0, ppio, 0, :])
+            previous_inputs = inputs
+            if cycle >= self.first_cycle:
+                mismatch = mismatch or self.check_good(outputs, cycle)
+                self.classify_cycle(cycle, outputs, corrupted, group_hit, alarmed, first_corrupt, first_port,
+                                    earliest_consume, first_alarm, total)
+            cycle += 1
+        return first_corrupt, first_port, earliest_consume, first_alarm, mismatch
+
+    def check_good(self, outputs, cycle):
+        """Machine 0 against the recorded outputs: a message on a mismatch."""
+        good = outputs[:, 0] & 1
+        expected = self.out_values[cycle]
+        if cycle >= self.first_cycle and not np.array_equal(good, expected):
+            bad = [f"{self.out_cols[k][1]}[{self.out_cols[k][2]}]" for k in np.flatnonzero(good != expected)]
+            return f"the fault-free netlist differs from the trace at cycle {cycle}: {' '.join(bad[:12])}"
+        return None
+
+    def classify_cycle(self, cycle, outputs, corrupted, group_hit, alarmed, first_corrupt, first_port,
+                       earliest_consume, first_alarm, total):
+        good = self.out_values[cycle]
+        good_bytes = good.astype(np.uint8) * np.uint8(255)
+        differ = outputs ^ good_bytes[:, None]
+        any_new = np.zeros_like(corrupted)
+        for index, group in enumerate(self.groups):
+            hit = np.bitwise_or.reduce(differ[group["rows"]], axis=0)
+            if group["valid"] is not None:
+                valid_faulty = outputs[group["valid"]]
+                if good[group["valid"]]:
+                    hit = ~valid_faulty | hit
+                else:
+                    hit = valid_faulty
+            new = hit & ~group_hit[index]
+            if new.any():
+                group_hit[index] |= new
+                machines = np.flatnonzero(np.unpackbits(new, bitorder="little")[:total])
+                consume = group["next"][cycle]
+                earliest_consume[machines] = np.minimum(earliest_consume[machines], consume)
+                fresh = new & ~corrupted & ~any_new
+                if fresh.any():
+                    for machine in np.flatnonzero(np.unpackbits(fresh, bitorder="little")[:total]):
+                        first_corrupt[machine] = cycle
+                        byte, bit = machine >> 3, machine & 7
+                        rows = group["rows"]
+                        port = ""
+                        if group["valid"] is not None and (differ[group["valid"], byte] >> bit) & 1:
+                            port = self.out_label(group["valid"])
+                        else:
+                            for row_pos, row in enumerate(rows):
+                                if (differ[row, byte] >> bit) & 1:
+                                    port = group["labels"][row_pos]
+                                    break
+                        first_port[machine] = port
+                    any_new |= fresh
+        corrupted |= any_new
+
+        # An alarm at this cycle stops a consume at cycle + lead or later
+        by_lead = {lead: np.zeros_like(corrupted) for lead in self.leads}
+        if len(self.alarm_rows):
+            by_lead[self.alarm_lead] |= np.bitwise_or.reduce(
+                outputs[self.alarm_rows] & ~good_bytes[self.alarm_rows, None], axis=0)
+        for rows, valid, odd, lead in self.parity:
+            bad = np.bitwise_xor.reduce(outputs[rows], axis=0) ^ np.uint8(odd)
+            if valid is not None:
+                bad &= outputs[valid]
+            by_lead[lead] |= bad
+        for lead, alarm in by_lead.items():
+            new_alarm = alarm & ~alarmed[lead]
+            if new_alarm.any():
+                alarmed[lead] |= new_alarm
+                machines = np.flatnonzero(np.unpackbits(new_alarm, bitorder="little")[:total])
+                first_alarm[machines] = np.minimum(first_alarm[machines], cycle + lead)
+
+    def out_label(self, row):
+        _, name, bit = self.out_cols[row]
+        return f"{name}[{bit}]"
+
+
+# Campaign
+
+ENGINE = None
+
+
+def run_batch(batch):
+    faults, machines = batch
+    return faults, ENGINE.run(faults, machines)
+
+
+def classify(first_corrupt, earliest_consume, first_alarm):
+    if first_corrupt < 0:
+        return "alarm only" if first_alarm < INFINITE else "no effect"
+    return "detected" if first_alarm <= earliest_consume else "missed"
+
+
+def main():
+    global ENGINE
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", required=True, help="flat structural Verilog of the unit")
+    parser.add_argument("--liberty", nargs="+", required=True)
+    parser.add_argument("--techlib", required=True, help="where the generated TechLib is written")
+    parser.add_argument("--trace", required=True)
+    parser.add_argument("--spec", required=True)
+    parser.add_argument("--report", required=True)
+    parser.add_argument("--sample", type=int, default=0, help="random sample of this many collapsed faults")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--machines", type=int, default=2048, help="machines per batch, machine 0 fault-free")
+    parser.add_argument("--target", type=float, default=99.0, help="coverage target in percent")
+    args = parser.parse_args()
+    started = time.time()
+
+    with open(args.netlist) as handle:
+        netlist_text = handle.read()
+    try:
+        techlib_text, clocks = build_techlib(args.liberty, netlist_text, args.techlib)
+    except ValueError as error:
+        fail(str(error))
+    with open(args.spec) as handle:
+        spec = json.load(handle)
+    trace = read_trace(args.trace)
+    ENGINE = engine = Engine(args.netlist, techlib_text, clocks, trace, spec)
+    unit = spec.get("unit", "unit")
+
+    faults = [(site, value) for site in range(len(engine.sites)) for value in (0, 1)]
+    collapsed = len(faults)
+    if args.sample:
+        faults = random.Random(args.seed).sample(faults, min(args.sample, len(faults)))
+    print(f"detect {unit}: {engine.faults_uncollapsed} faults, {collapsed} after collapsing, "
+          f"{len(faults)} simulated, {engine.cycles} trace cycles", flush=True)
+
+
+    # Compile kyupy's propagation once here, so the forked workers inherit it
+    engine.base.c_prop()
+
+    per_batch = args.machines - 1
+    batches = [(faults[k:k + per_batch], args.machines) for k in range(0, len(faults), per_batch)]
+    results = {}
+    done = 0
+    if args.jobs > 1 and len(batches) > 1:
+        with multiprocessing.get_context("fork").Pool(args.jobs) as pool:
+            for batch_faults, outcome in pool.imap_unordered(run_batch, batches):
+                results.update(store(batch_faults, outcome))
+                done += 1
+                print(f"detect {unit}: batch {done}/{len(batches)} at {time.time() - started:.0f} s", flush=True)
+    else:
+        for batch in batches:
+            batch_faults, outcome = run_batch(batch)
+            results.update(store(batch_faults, outcome))
+            done += 1
+            print(f"detect {unit}: batch {done}/{len(batches)} at {time.time() - started:.0f} s", flush=True)
+
+    print(f"detect {unit}: the fault-free machine of every batch matches the trace from cycle "
+          f"{engine.first_cycle}", flush=True)
+    write_report(args, engine, unit, faults, collapsed, results, time.time() - started)
+
+
+def store(faults, outcome):
+    first_corrupt, first_port, earliest_consume, first_alarm, mismatch = outcome
+    if mismatch:
+        fail(mismatch)
+    stored = {}
+    for machine, fault in enumerate(faults, 1):
+        stored[fault] = (int(first_corrupt[machine]), first_port[machine], int(earliest_consume[machine]),
+                         int(first_alarm[machine]))
+    return stored
+
+
+def write_report(args, engine, unit, faults, collapsed, results, elapsed):
+    counts = {"detected": 0, "missed": 0, "no effect": 0, "alarm only": 0}
+    misses = []
+    for fault in faults:
+        first_corrupt, port, consume, alarm = results[fault]
+        verdict = classify(first_corrupt, consume, alarm)
+        counts[verdict] += 1
+        if verdict == "missed":
+            site, value = fault
+            misses.append((engine.site_names[site], value, first_corrupt, port,
+                           consume, alarm if alarm < INFINITE else None))
+    judged = counts["detected"] + counts["missed"]
+    coverage = 100.0 * counts["detected"] / judged if judged else 0.0
+    lines = [
+        f"unit {unit}",
+        f"netlist {os.path.basename(args.netlist)}",
+        f"trace cycles {engine.cycles}, checked from cycle {engine.first_cycle}",
+        f"faults before collapsing {engine.faults_uncollapsed}",
+        f"faults after collapsing {collapsed}",
+        f"faults simulated {len(faults)}" + (f" (random sample, seed {args.seed})" if args.sample else ""),
+        f"detected {counts['detected']}",
+        f"missed {counts['missed']}",
+        f"no effect {counts['no effect']}",
+        f"alarm only {counts['alarm only']}",
+        f"coverage {coverage:.2f}% (target {args.target:.2f}%)",
+        f"run time {elapsed:.0f} s",
+        "",
+        "misses (cell/pin, stuck value, first corrupted cycle and port, consumed at, first alarm in time for)",
+    ]
+    for names, value, cycle, port, consume, alarm in sorted(misses, key=lambda m: (m[0][0], m[1])):
+        alarm_text = f"first alarm in time for cycle {alarm}" if alarm is not None else "no alarm"
+        consume_text = f"consumed at {consume}" if consume < engine.cycles else "never consumed"
+        lines.append(f"  {' = '.join(names)} stuck-at-{value}: cycle {cycle} {port}, {consume_text}, {alarm_text}")
+    if not misses:
+        lines.append("  none")
+    text = "\n".join(lines) + "\n"
+    with open(args.report, "w") as handle:
+        handle.write(text)
+    print(text, end="")
+    passed = judged > 0 and coverage >= args.target
+    print(f"detect {unit}: coverage {coverage:.2f}% of {judged} faults that corrupt a result, "
+          f"{'target met' if passed else 'TARGET MISSED'}")
+    sys.exit(0 if passed else 2)
+
+
+if __name__ == "__main__":
+    main()
