@@ -14,14 +14,14 @@ import re
 import sys
 import time
 
+import numba
 import numpy as np
-
-os.environ.setdefault("NUMBA_CACHE_DIR", "/tmp/numba-cache")
-
-from kyupy import logic_sim, sim, verilog  # noqa: E402
-from kyupy.techlib import TechLib  # noqa: E402
+from kyupy import logic_sim, sim, verilog
+from kyupy.techlib import TechLib
 
 INFINITE = 1 << 40
+ALL_ONES = ~np.uint64(0)
+RESTLESS_LIMIT = 64
 
 
 def fail(message):
@@ -391,6 +391,143 @@ def build_techlib(liberty_paths, netlist_text, out_path):
     return text, clocks
 
 
+# Propagation kernel
+
+# kyupy's primitives as small codes for the kernel, in the operand order of kyupy's own kernel
+KERNEL_CODES = {name: code for code, name in enumerate([
+    "BUF1", "INV1", "AND2", "AND3", "AND4", "NAND2", "NAND3", "NAND4", "OR2", "OR3", "OR4", "NOR2", "NOR3",
+    "NOR4", "XOR2", "XOR3", "XOR4", "XNOR2", "XNOR3", "XNOR4", "AO21", "OA21", "AO22", "OA22", "AOI21",
+    "OAI21", "AOI22", "OAI22", "AO211", "OA211", "AOI211", "OAI211", "MUX21"])}
+
+
+@numba.njit
+def propagate(kinds, ops, c_locs, c):
+    """kyupy's two-valued propagation over 64-bit words, one op after the other in kyupy's order.
+
+    kyupy's kernel forms every op with whole-row array expressions, which allocate a temporary
+    per op. This loop computes the same functions word by word in place and is several times
+    faster on the batch sizes used here. The engine checks it against kyupy's kernel.
+    """
+    words = c.shape[1]
+    for k in range(ops.shape[0]):
+        kind = kinds[k]
+        o = c_locs[ops[k, 1]]
+        a = c_locs[ops[k, 2]]
+        b = c_locs[ops[k, 3]]
+        x = c_locs[ops[k, 4]]
+        y = c_locs[ops[k, 5]]
+        if kind == 0:
+            for w in range(words):
+                c[o, w] = c[a, w]
+        elif kind == 1:
+            for w in range(words):
+                c[o, w] = ~c[a, w]
+        elif kind == 2:
+            for w in range(words):
+                c[o, w] = c[a, w] & c[b, w]
+        elif kind == 3:
+            for w in range(words):
+                c[o, w] = c[a, w] & c[b, w] & c[x, w]
+        elif kind == 4:
+            for w in range(words):
+                c[o, w] = c[a, w] & c[b, w] & c[x, w] & c[y, w]
+        elif kind == 5:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] & c[b, w])
+        elif kind == 6:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] & c[b, w] & c[x, w])
+        elif kind == 7:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] & c[b, w] & c[x, w] & c[y, w])
+        elif kind == 8:
+            for w in range(words):
+                c[o, w] = c[a, w] | c[b, w]
+        elif kind == 9:
+            for w in range(words):
+                c[o, w] = c[a, w] | c[b, w] | c[x, w]
+        elif kind == 10:
+            for w in range(words):
+                c[o, w] = c[a, w] | c[b, w] | c[x, w] | c[y, w]
+        elif kind == 11:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] | c[b, w])
+        elif kind == 12:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] | c[b, w] | c[x, w])
+        elif kind == 13:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] | c[b, w] | c[x, w] | c[y, w])
+        elif kind == 14:
+            for w in range(words):
+                c[o, w] = c[a, w] ^ c[b, w]
+        elif kind == 15:
+            for w in range(words):
+                c[o, w] = c[a, w] ^ c[b, w] ^ c[x, w]
+        elif kind == 16:
+            for w in range(words):
+                c[o, w] = c[a, w] ^ c[b, w] ^ c[x, w] ^ c[y, w]
+        elif kind == 17:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] ^ c[b, w])
+        elif kind == 18:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] ^ c[b, w] ^ c[x, w])
+        elif kind == 19:
+            for w in range(words):
+                c[o, w] = ~(c[a, w] ^ c[b, w] ^ c[x, w] ^ c[y, w])
+        elif kind == 20:
+            for w in range(words):
+                c[o, w] = (c[a, w] & c[b, w]) | c[x, w]
+        elif kind == 21:
+            for w in range(words):
+                c[o, w] = (c[a, w] | c[b, w]) & c[x, w]
+        elif kind == 22:
+            for w in range(words):
+                c[o, w] = (c[a, w] & c[b, w]) | (c[x, w] & c[y, w])
+        elif kind == 23:
+            for w in range(words):
+                c[o, w] = (c[a, w] | c[b, w]) & (c[x, w] | c[y, w])
+        elif kind == 24:
+            for w in range(words):
+                c[o, w] = ~((c[a, w] & c[b, w]) | c[x, w])
+        elif kind == 25:
+            for w in range(words):
+                c[o, w] = ~((c[a, w] | c[b, w]) & c[x, w])
+        elif kind == 26:
+            for w in range(words):
+                c[o, w] = ~((c[a, w] & c[b, w]) | (c[x, w] & c[y, w]))
+        elif kind == 27:
+            for w in range(words):
+                c[o, w] = ~((c[a, w] | c[b, w]) & (c[x, w] | c[y, w]))
+        elif kind == 28:
+            for w in range(words):
+                c[o, w] = (c[a, w] & c[b, w]) | c[x, w] | c[y, w]
+        elif kind == 29:
+            for w in range(words):
+                c[o, w] = (c[a, w] | c[b, w]) & c[x, w] & c[y, w]
+        elif kind == 30:
+            for w in range(words):
+                c[o, w] = ~((c[a, w] & c[b, w]) | c[x, w] | c[y, w])
+        elif kind == 31:
+            for w in range(words):
+                c[o, w] = ~((c[a, w] | c[b, w]) & c[x, w] & c[y, w])
+        else:
+            for w in range(words):
+                c[o, w] = (c[a, w] & ~c[x, w]) | (c[b, w] & c[x, w])
+
+
+def kernel_kinds(ops):
+    names = {int(value) & 0xFFFF: name for name, value in sim.name2prim.items() if name in KERNEL_CODES}
+    kinds = np.empty(len(ops), dtype=np.int8)
+    for k, code in enumerate(ops[:, 0]):
+        name = names.get(int(code) & 0xFFFF)
+        if name is None:
+            fail(f"kyupy primitive {int(code)} has no kernel code")
+        kinds[k] = KERNEL_CODES[name]
+    return kinds
+
+
 # Trace and spec
 
 
@@ -555,7 +692,8 @@ def forward_lines(line):
 class Engine:
     """Fault-parallel sequential simulation of one netlist against one trace."""
 
-    def __init__(self, netlist, techlib_text, clocks, trace, spec):
+    def __init__(self, netlist, techlib_text, clocks, trace, spec, kernel_check=0):
+        self.kernel_check = kernel_check
         circuit, tlib = load_circuit(netlist, techlib_text)
         unknown = sorted({n.kind for n in circuit.cells.values()
                           if n.kind not in tlib.cells and n.kind not in ("input", "output")
@@ -568,7 +706,7 @@ class Engine:
         self.site_lines = np.array([entry[0].index if entry[0] is not None else -1 for entry in self.sites],
                                    dtype=np.int64)
         self.site_names = [entry[1] for entry in self.sites]
-        self.base = logic_sim.LogicSim(circuit, sims=8, m=2, strip_forks=True)
+        self.base = logic_sim.LogicSim(circuit, sims=8, m=2, c_reuse=True, strip_forks=True)
         self.ops_model = self.base
         producer = np.full(len(self.base.c_locs), -1, dtype=np.int64)
         producer[self.base.ops[:, 1]] = np.arange(len(self.base.ops))
@@ -695,6 +833,10 @@ class Engine:
     def simulator(self, faults, machines):
         """A kyupy LogicSim whose op list carries one injection gate per fault site of the batch.
 
+        The bit-parallel arrays hold 64-bit words rather than bytes, which kyupy's numba kernel
+        takes unchanged and which cuts its per-op work eightfold. Machine m is bit m % 8 of byte
+        m // 8 of the little-endian byte view, as in a byte array.
+
         Machine 0 is fault-free and machine k carries faults[k-1]. The gate AO21(line, keep, force)
         follows the op that drives the site's net, where keep clears the value in the stuck-at-0
         machines and force sets it in the stuck-at-1 machines. A fanout branch gets a private copy
@@ -702,7 +844,8 @@ class Engine:
         """
         model = self.base
         logic = copy.copy(model)
-        nbytes = (machines + 7) // 8
+        words = (machines + 63) // 64
+        nbytes = 8 * words
         site_of = {}
         for machine, (site, value) in enumerate(faults, 1):
             site_of.setdefault(site, []).append((machine, value))
@@ -710,7 +853,7 @@ class Engine:
         private = sum(1 for site in sites if self.site_private[site])
         base_len = model.c_len
         extra = 2 * len(sites) + private
-        c = np.zeros((base_len + extra, 1, nbytes), dtype=np.uint8)
+        c = np.zeros((base_len + extra, 1, words), dtype=np.uint64)
         extra_line = len(model.c_locs)
         locs = np.concatenate([model.c_locs, base_len + np.arange(extra, dtype=model.c_locs.dtype)])
         new_rows = []
@@ -727,8 +870,8 @@ class Engine:
                     force_mask[machine >> 3] |= np.uint8(1 << (machine & 7))
                 else:
                     keep_mask[machine >> 3] &= np.uint8(~(1 << (machine & 7)) & 255)
-            c[locs[keep], 0] = keep_mask
-            c[locs[force], 0] = force_mask
+            c[locs[keep], 0] = keep_mask.view(np.uint64)
+            c[locs[force], 0] = force_mask.view(np.uint64)
             stem = self.site_stem[site]
             target = stem
             if self.site_private[site]:
@@ -751,51 +894,72 @@ class Engine:
             logic.poppo_c_locs = locs[self.poppo_entries]
         logic.c_locs = locs
         logic.c = c
-        logic.s = np.zeros((2, model.s_len, 3, nbytes), dtype=np.uint8)
+        logic.s = np.zeros((2, model.s_len, 3, words), dtype=np.uint64)
         logic.sims = machines
         return logic
 
-    def run(self, faults, machines):
+    def run(self, faults, machines, evict=True):
         """Simulates one batch: per-machine first corruption, consume and alarm cycles, and a
-        message if machine 0 ever differs from the trace."""
+        message if machine 0 ever differs from the trace.
+
+        A machine is finished once a corruption has been consumed with no alarm in time (missed)
+        or once its first alarm has taken effect. The hardware flushes and retries on that alarm,
+        so the recorded inputs no longer apply to the machine, and nothing it does afterwards is
+        counted. A corruption after it could only have turned alarm only into detected.
+        """
         logic = self.simulator(faults, machines)
-        nbytes = logic.c.shape[-1]
-        total = machines
-        corrupted = np.zeros(nbytes, dtype=np.uint8)
-        group_hit = [np.zeros(nbytes, dtype=np.uint8) for _ in self.groups]
-        alarmed = {lead: np.zeros(nbytes, dtype=np.uint8) for lead in self.leads}
-        first_corrupt = np.full(total, -1, dtype=np.int64)
-        first_port = [""] * total
-        earliest_consume = np.full(total, INFINITE, dtype=np.int64)
-        first_alarm = np.full(total, INFINITE, dtype=np.int64)
+        nbytes = 8 * logic.c.shape[-1]
+        kinds = kernel_kinds(logic.ops)
+        values = logic.c.reshape(logic.c.shape[0], logic.c.shape[-1])
+        self.check_left = self.kernel_check
+        track = Tracker(self, machines, nbytes)
+        restless = np.zeros(machines, dtype=np.int64)
         ppio = logic.ppio_s_locs
         previous_inputs = None
         stable = False
         mismatch = None
+        self.simulated = 0
         cycle = 0
         while cycle < self.cycles:
             inputs = self.in_values[cycle]
-            if stable and previous_inputs is not None and np.array_equal(inputs, previous_inputs):
-                # Same inputs and a state that did not change last cycle: nothing changes in any
-                # machine, so the cycle is the previous one again
+            if stable and np.array_equal(inputs, previous_inputs):
+                # Same inputs and no machine still watched changed its state in the last cycle,
+                # so for every watched machine this cycle repeats the last one
                 mismatch = mismatch or self.check_good(outputs, cycle)
                 cycle += 1
                 continue
-            logic.s[0, self.in_index, 0, :] = inputs[:, None] * np.uint8(255)
+            logic.s[0, self.in_index, 0, :] = np.where(inputs[:, None] != 0, ALL_ONES, np.uint64(0))
             state_before = logic.s[0, ppio, 0, :].copy()
             logic.s_to_c()
-            logic.c_prop()
+            if self.check_left > 0:
+                # The same cycle through kyupy's own kernel, on a copy of the values
+                reference = copy.copy(logic)
+                reference.c = logic.c.copy()
+                reference.c_prop()
+            propagate(kinds, logic.ops, logic.c_locs, values)
+            if self.check_left > 0:
+                self.check_left -= 1
+                if not np.array_equal(reference.c, logic.c):
+                    mismatch = mismatch or f"the kernel differs from kyupy's at cycle {cycle}"
             logic.c_to_s()
-            outputs = logic.s[1, self.out_index, 0, :].copy()
+            outputs = logic.s[1, self.out_index, 0, :].copy().view(np.uint8)
             logic.s_ppo_to_ppi()
-            stable = np.array_equal(state_before, logic.s[0, ppio, 0, :])
+            self.simulated += 1
             previous_inputs = inputs
             if cycle >= self.first_cycle:
                 mismatch = mismatch or self.check_good(outputs, cycle)
-                self.classify_cycle(cycle, outputs, corrupted, group_hit, alarmed, first_corrupt, first_port,
-                                    earliest_consume, first_alarm, total)
+                track.cycle(cycle, outputs)
+            changed = np.bitwise_or.reduce((state_before ^ logic.s[0, ppio, 0, :]).view(np.uint8), axis=0)
+            changed &= track.watched
+            stable = not changed.any()
+            if not stable and evict and not (changed[0] & 1) and np.array_equal(inputs, self.in_values[cycle - 1]):
+                # Only faulty machines keep the state moving under steady inputs. One that does so
+                # for long is set aside for a batch of its own, so that the others can skip.
+                restless[track.machines(changed)] += 1
+                track.defer(np.flatnonzero(restless >= RESTLESS_LIMIT))
             cycle += 1
-        return first_corrupt, first_port, earliest_consume, first_alarm, mismatch
+        return (track.first_corrupt, track.first_port, track.earliest_consume, track.first_alarm, mismatch,
+                track.deferred)
 
     def check_good(self, outputs, cycle):
         """Machine 0 against the recorded outputs: a message on a mismatch."""
@@ -806,64 +970,99 @@ class Engine:
             return f"the fault-free netlist differs from the trace at cycle {cycle}: {' '.join(bad[:12])}"
         return None
 
-    def classify_cycle(self, cycle, outputs, corrupted, group_hit, alarmed, first_corrupt, first_port,
-                       earliest_consume, first_alarm, total):
-        good = self.out_values[cycle]
+    def first_port(self, group, differ, machine):
+        byte, bit = machine >> 3, machine & 7
+        if group["valid"] is not None and (differ[group["valid"], byte] >> bit) & 1:
+            return self.out_label(group["valid"])
+        for position, row in enumerate(group["rows"]):
+            if (differ[row, byte] >> bit) & 1:
+                return group["labels"][position]
+        return ""
+
+    def out_label(self, row):
+        _, name, bit = self.out_cols[row]
+        return f"{name}[{bit}]"
+
+
+class Tracker:
+    """Corruptions and alarms of the machines of one batch, as bit masks and per-machine cycles."""
+
+    def __init__(self, engine, machines, nbytes):
+        self.engine = engine
+        self.total = machines
+        self.corrupted = np.zeros(nbytes, dtype=np.uint8)
+        self.group_hit = [np.zeros(nbytes, dtype=np.uint8) for _ in engine.groups]
+        self.alarmed = {lead: np.zeros(nbytes, dtype=np.uint8) for lead in engine.leads}
+        self.first_corrupt = np.full(machines, -1, dtype=np.int64)
+        self.first_port = [""] * machines
+        self.earliest_consume = np.full(machines, INFINITE, dtype=np.int64)
+        self.first_alarm = np.full(machines, INFINITE, dtype=np.int64)
+        self.finished = np.zeros(machines, dtype=bool)
+        self.deferred = np.zeros(machines, dtype=bool)
+        self.watched = np.full(nbytes, 255, dtype=np.uint8)
+
+    def defer(self, machines):
+        machines = machines[~self.finished[machines] & (machines != 0)]
+        if len(machines):
+            self.deferred[machines] = True
+            self.finish(self.finished | self.deferred)
+
+    def finish(self, done):
+        self.finished |= done
+        watched = ~np.packbits(self.finished, bitorder="little")
+        self.watched = np.pad(watched, (0, len(self.corrupted) - len(watched)))
+        self.watched[0] |= 1
+
+    def machines(self, mask):
+        return np.flatnonzero(np.unpackbits(mask, bitorder="little")[:self.total])
+
+    def cycle(self, cycle, outputs):
+        engine = self.engine
+        good = engine.out_values[cycle]
         good_bytes = good.astype(np.uint8) * np.uint8(255)
         differ = outputs ^ good_bytes[:, None]
-        any_new = np.zeros_like(corrupted)
-        for index, group in enumerate(self.groups):
+        fresh_all = np.zeros_like(self.corrupted)
+        for index, group in enumerate(engine.groups):
             hit = np.bitwise_or.reduce(differ[group["rows"]], axis=0)
             if group["valid"] is not None:
                 valid_faulty = outputs[group["valid"]]
-                if good[group["valid"]]:
-                    hit = ~valid_faulty | hit
-                else:
-                    hit = valid_faulty
-            new = hit & ~group_hit[index]
-            if new.any():
-                group_hit[index] |= new
-                machines = np.flatnonzero(np.unpackbits(new, bitorder="little")[:total])
-                consume = group["next"][cycle]
-                earliest_consume[machines] = np.minimum(earliest_consume[machines], consume)
-                fresh = new & ~corrupted & ~any_new
-                if fresh.any():
-                    for machine in np.flatnonzero(np.unpackbits(fresh, bitorder="little")[:total]):
-                        first_corrupt[machine] = cycle
-                        byte, bit = machine >> 3, machine & 7
-                        rows = group["rows"]
-                        port = ""
-                        if group["valid"] is not None and (differ[group["valid"], byte] >> bit) & 1:
-                            port = self.out_label(group["valid"])
-                        else:
-                            for row_pos, row in enumerate(rows):
-                                if (differ[row, byte] >> bit) & 1:
-                                    port = group["labels"][row_pos]
-                                    break
-                        first_port[machine] = port
-                    any_new |= fresh
-        corrupted |= any_new
+                hit = (~valid_faulty | hit) if good[group["valid"]] else valid_faulty
+            new = hit & ~self.group_hit[index] & self.watched
+            if not new.any():
+                continue
+            self.group_hit[index] |= new
+            machines = self.machines(new)
+            consume = group["next"][cycle]
+            self.earliest_consume[machines] = np.minimum(self.earliest_consume[machines], consume)
+            fresh = new & ~self.corrupted & ~fresh_all
+            for machine in self.machines(fresh):
+                self.first_corrupt[machine] = cycle
+                self.first_port[machine] = engine.first_port(group, differ, machine)
+            fresh_all |= fresh
+        self.corrupted |= fresh_all
 
         # An alarm at this cycle stops a consume at cycle + lead or later
-        by_lead = {lead: np.zeros_like(corrupted) for lead in self.leads}
-        if len(self.alarm_rows):
-            by_lead[self.alarm_lead] |= np.bitwise_or.reduce(
-                outputs[self.alarm_rows] & ~good_bytes[self.alarm_rows, None], axis=0)
-        for rows, valid, odd, lead in self.parity:
+        by_lead = {lead: np.zeros_like(self.corrupted) for lead in engine.leads}
+        if len(engine.alarm_rows):
+            by_lead[engine.alarm_lead] |= np.bitwise_or.reduce(
+                outputs[engine.alarm_rows] & ~good_bytes[engine.alarm_rows, None], axis=0)
+        for rows, valid, odd, lead in engine.parity:
             bad = np.bitwise_xor.reduce(outputs[rows], axis=0) ^ np.uint8(odd)
             if valid is not None:
                 bad &= outputs[valid]
             by_lead[lead] |= bad
         for lead, alarm in by_lead.items():
-            new_alarm = alarm & ~alarmed[lead]
+            new_alarm = alarm & ~self.alarmed[lead] & self.watched
             if new_alarm.any():
-                alarmed[lead] |= new_alarm
-                machines = np.flatnonzero(np.unpackbits(new_alarm, bitorder="little")[:total])
-                first_alarm[machines] = np.minimum(first_alarm[machines], cycle + lead)
+                self.alarmed[lead] |= new_alarm
+                machines = self.machines(new_alarm)
+                self.first_alarm[machines] = np.minimum(self.first_alarm[machines], cycle + lead)
 
-    def out_label(self, row):
-        _, name, bit = self.out_cols[row]
-        return f"{name}[{bit}]"
+        # Finished machines: missed, or the first alarm has taken effect
+        done = (self.first_alarm <= cycle) | (
+            (self.earliest_consume <= cycle) & (self.first_alarm > self.earliest_consume))
+        if (done & ~self.finished).any():
+            self.finish(done)
 
 
 # Campaign
@@ -872,8 +1071,8 @@ ENGINE = None
 
 
 def run_batch(batch):
-    faults, machines = batch
-    return faults, ENGINE.run(faults, machines)
+    faults, machines, evict = batch
+    return faults, ENGINE.run(faults, machines, evict)
 
 
 def classify(first_corrupt, earliest_consume, first_alarm):
@@ -896,6 +1095,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--machines", type=int, default=2048, help="machines per batch, machine 0 fault-free")
     parser.add_argument("--target", type=float, default=99.0, help="coverage target in percent")
+    parser.add_argument("--kernel-check", type=int, default=100,
+                        help="simulated cycles per batch that are also run through kyupy's kernel and compared")
     args = parser.parse_args()
     started = time.time()
 
@@ -908,7 +1109,7 @@ def main():
     with open(args.spec) as handle:
         spec = json.load(handle)
     trace = read_trace(args.trace)
-    ENGINE = engine = Engine(args.netlist, techlib_text, clocks, trace, spec)
+    ENGINE = engine = Engine(args.netlist, techlib_text, clocks, trace, spec, args.kernel_check)
     unit = spec.get("unit", "unit")
 
     faults = [(site, value) for site in range(len(engine.sites)) for value in (0, 1)]
@@ -919,40 +1120,59 @@ def main():
           f"{len(faults)} simulated, {engine.cycles} trace cycles", flush=True)
 
 
-    # Compile kyupy's propagation once here, so the forked workers inherit it
-    engine.base.c_prop()
+    # Compile both kernels once here, so the forked workers inherit them
+    warm = engine.simulator([], 64)
+    propagate(kernel_kinds(warm.ops), warm.ops, warm.c_locs, warm.c.reshape(warm.c.shape[0], -1))
+    if args.kernel_check:
+        warm.c_prop()
 
-    per_batch = args.machines - 1
-    batches = [(faults[k:k + per_batch], args.machines) for k in range(0, len(faults), per_batch)]
+    # Faults that keep the state moving under steady inputs come back from the first pass and
+    # run again in batches that never set a machine aside
     results = {}
-    done = 0
-    if args.jobs > 1 and len(batches) > 1:
-        with multiprocessing.get_context("fork").Pool(args.jobs) as pool:
-            for batch_faults, outcome in pool.imap_unordered(run_batch, batches):
-                results.update(store(batch_faults, outcome))
-                done += 1
-                print(f"detect {unit}: batch {done}/{len(batches)} at {time.time() - started:.0f} s", flush=True)
-    else:
-        for batch in batches:
-            batch_faults, outcome = run_batch(batch)
-            results.update(store(batch_faults, outcome))
-            done += 1
-            print(f"detect {unit}: batch {done}/{len(batches)} at {time.time() - started:.0f} s", flush=True)
+    deferred = run_campaign(args, unit, faults, True, results, started)
+    if deferred:
+        print(f"detect {unit}: {len(deferred)} faults set aside, simulated again without skipping", flush=True)
+        if run_campaign(args, unit, deferred, False, results, started):
+            fail("a fault was set aside in the pass that sets none aside")
 
     print(f"detect {unit}: the fault-free machine of every batch matches the trace from cycle "
           f"{engine.first_cycle}", flush=True)
     write_report(args, engine, unit, faults, collapsed, results, time.time() - started)
 
 
-def store(faults, outcome):
-    first_corrupt, first_port, earliest_consume, first_alarm, mismatch = outcome
+def run_campaign(args, unit, faults, evict, results, started):
+    per_batch = args.machines - 1
+    batches = [(faults[k:k + per_batch], args.machines, evict) for k in range(0, len(faults), per_batch)]
+    deferred = []
+    done = 0
+    pool = None
+    if args.jobs > 1 and len(batches) > 1:
+        pool = multiprocessing.get_context("fork").Pool(min(args.jobs, len(batches)))
+        outcomes = pool.imap_unordered(run_batch, batches)
+    else:
+        outcomes = map(run_batch, batches)
+    for batch_faults, outcome in outcomes:
+        deferred += store(batch_faults, outcome, results)
+        done += 1
+        print(f"detect {unit}: batch {done}/{len(batches)} at {time.time() - started:.0f} s", flush=True)
+    if pool:
+        pool.close()
+        pool.join()
+    return deferred
+
+
+def store(faults, outcome, results):
+    first_corrupt, first_port, earliest_consume, first_alarm, mismatch, deferred = outcome
     if mismatch:
         fail(mismatch)
-    stored = {}
+    set_aside = []
     for machine, fault in enumerate(faults, 1):
-        stored[fault] = (int(first_corrupt[machine]), first_port[machine], int(earliest_consume[machine]),
-                         int(first_alarm[machine]))
-    return stored
+        if deferred[machine]:
+            set_aside.append(fault)
+            continue
+        results[fault] = (int(first_corrupt[machine]), first_port[machine], int(earliest_consume[machine]),
+                          int(first_alarm[machine]))
+    return set_aside
 
 
 def write_report(args, engine, unit, faults, collapsed, results, elapsed):

@@ -48,7 +48,7 @@ DETECT_ARGS_$(1) = --netlist $$(DETECT_DIR)/$(1)_flat.v --liberty $$(DETECT_LIBS
 .PHONY: detect-$(1) detect-sample-$(1)
 
 detect-$(1): $$(DETECT_DIR)/$(1)_flat.v $$(DETECT_DIR)/$(1).trace
-	$$(DETECT_PY) scripts/detect.py $$(DETECT_ARGS_$(1)) --report $$(DETECT_DIR)/$(1).report
+	$$(DETECT_PY) scripts/detect.py $$(DETECT_ARGS_$(1)) --report $$(DETECT_DIR)/$(1).report --machines 4096
 
 detect-sample-$(1): $$(DETECT_DIR)/$(1)_flat.v $$(DETECT_DIR)/$(1).trace
 	$$(DETECT_PY) scripts/detect.py $$(DETECT_ARGS_$(1)) --report $$(DETECT_DIR)/$(1)-sample.report \
@@ -69,3 +69,6 @@ detect:
 detect-sample: $(addprefix detect-sample-,$(DETECT_UNITS))
 	@test -n "$(DETECT_UNITS)" || { echo "detect-sample: no unit fragments"; exit 1; }
 	@echo "detect-sample: every sampled unit meets the detection target"
+
+# CI runs the sample with the unit and top-level tests
+TOP_TESTS += detect-sample

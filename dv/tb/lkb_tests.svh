@@ -960,6 +960,29 @@ class lkb_tests;
     env.check_clean("multiplication target");
   endtask
 
+  // Operand traffic for the detection-coverage traces: MONTMUL at random lengths, two of them
+  // chosen so that the fix pass lands in the recorded PE, and one short MODEXP
+
+  task test_detect();
+    int count = 4;
+    int fix_words[$] = '{13, 14};
+    void'($value$plusargs("DETECT_JOBS=%d", count));
+    env.start();
+    for (int i = 0; i < count + fix_words.size(); i++) begin
+      int bits = i < fix_words.size() ? 32 * fix_words[i] - $urandom_range(0, 31) :
+          $urandom_range(17 * 32, env.max_bits / 2);
+      lkb_key modulus = modulus_key(bits, 17);
+      env.load_key(modulus, 0);
+      env.run_one(job(`LKB_JOB_MONTMUL, modulus, 0, i % 4));
+    end
+    begin
+      lkb_key modulus = modulus_key($urandom_range(17 * 32, 48 * 32), 6);
+      env.load_key(modulus, 1);
+      env.run_one(job(`LKB_JOB_MODEXP, modulus, 1, 0));
+    end
+    env.check_clean("detect");
+  endtask
+
   task run(string name);
     string reduced[$] = '{"0006", "0064", "0095", "0160", "0256", "0384", "0512"};
     int job_count = 24;
@@ -982,6 +1005,7 @@ class lkb_tests;
       "crt_full": test_crt('{"1024", "1056", "2080"}, 64);
       "corners_full": test_corners('{"1056"});
       "mul_target": test_mul_target();
+      "detect": test_detect();
       "rsa2048": test_rsa_target("RSA-2048 CRT", "2048", 360_000);
       "rsa4096": test_rsa_target("RSA-4096 CRT", "4096", 1_450_000);
       default: lkb_report::check(0, {"unknown test ", name});
