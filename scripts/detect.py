@@ -8,7 +8,6 @@ import itertools
 import json
 import multiprocessing
 import os
-import pickle
 import random
 import re
 import sys
@@ -821,8 +820,9 @@ class Engine:
             data = [row for port in entry["data"] for row in self.rows_of(port)]
             parity = self.rows_of(entry["parity"])
             valid = self.rows_of(entry["valid"])[0] if entry.get("valid") else None
+            unless = self.rows_of(entry["unless"])[0] if entry.get("unless") else None
             self.parity.append((np.array(data + parity), valid, 255 if entry.get("odd") else 0,
-                                int(entry.get("lead", 0))))
+                                int(entry.get("lead", 0)), unless))
         if not self.groups:
             fail("the spec lists no results")
         if len(self.alarm_rows) == 0 and not self.parity:
@@ -1046,10 +1046,12 @@ class Tracker:
         if len(engine.alarm_rows):
             by_lead[engine.alarm_lead] |= np.bitwise_or.reduce(
                 outputs[engine.alarm_rows] & ~good_bytes[engine.alarm_rows, None], axis=0)
-        for rows, valid, odd, lead in engine.parity:
+        for rows, valid, odd, lead, unless in engine.parity:
             bad = np.bitwise_xor.reduce(outputs[rows], axis=0) ^ np.uint8(odd)
             if valid is not None:
                 bad &= outputs[valid]
+            if unless is not None:
+                bad &= ~outputs[unless]
             by_lead[lead] |= bad
         for lead, alarm in by_lead.items():
             new_alarm = alarm & ~self.alarmed[lead] & self.watched
@@ -1186,6 +1188,7 @@ def write_report(args, engine, unit, faults, collapsed, results, elapsed):
             site, value = fault
             misses.append((engine.site_names[site], value, first_corrupt, port,
                            consume, alarm if alarm < INFINITE else None))
+    unobservable = sum(1 for site, _ in faults if engine.site_op[site] < 0)
     judged = counts["detected"] + counts["missed"]
     coverage = 100.0 * counts["detected"] / judged if judged else 0.0
     lines = [
@@ -1197,7 +1200,7 @@ def write_report(args, engine, unit, faults, collapsed, results, elapsed):
         f"faults simulated {len(faults)}" + (f" (random sample, seed {args.seed})" if args.sample else ""),
         f"detected {counts['detected']}",
         f"missed {counts['missed']}",
-        f"no effect {counts['no effect']}",
+        f"no effect {counts['no effect']} ({unobservable} of them on pins with no path to an output or flop)",
         f"alarm only {counts['alarm only']}",
         f"coverage {coverage:.2f}% (target {args.target:.2f}%)",
         f"run time {elapsed:.0f} s",

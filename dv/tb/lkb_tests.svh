@@ -965,13 +965,15 @@ class lkb_tests;
 
   task test_detect();
     int count = 4;
-    int fix_words[$] = '{13, 14};
+    int fix_words [$] = '{13, 14};
     void'($value$plusargs("DETECT_JOBS=%d", count));
     env.start();
     for (int i = 0; i < count + fix_words.size(); i++) begin
-      int bits = i < fix_words.size() ? 32 * fix_words[i] - $urandom_range(0, 31) :
-          $urandom_range(17 * 32, env.max_bits / 2);
-      lkb_key modulus = modulus_key(bits, 17);
+      int bits;
+      lkb_key modulus;
+      if (i < fix_words.size()) bits = 32 * fix_words[i] - $urandom_range(0, 31);
+      else bits = $urandom_range(17 * 32, env.max_bits / 2);
+      modulus = modulus_key(bits, 17);
       env.load_key(modulus, 0);
       env.run_one(job(`LKB_JOB_MONTMUL, modulus, 0, i % 4));
     end
