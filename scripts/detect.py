@@ -4,6 +4,7 @@
 import argparse
 import copy
 import gzip
+import hashlib
 import itertools
 import json
 import multiprocessing
@@ -1099,6 +1100,9 @@ def main():
     parser.add_argument("--target", type=float, default=99.0, help="coverage target in percent")
     parser.add_argument("--kernel-check", type=int, default=100,
                         help="simulated cycles per batch that are also run through kyupy's kernel and compared")
+    parser.add_argument("--results", help="per-fault results, appended batch by batch, so that a run resumes")
+    parser.add_argument("--report-only", action="store_true",
+                        help="write the report from the results file without simulating")
     args = parser.parse_args()
     started = time.time()
 
@@ -1114,13 +1118,22 @@ def main():
     ENGINE = engine = Engine(args.netlist, techlib_text, clocks, trace, spec, args.kernel_check)
     unit = spec.get("unit", "unit")
 
+    # The order is random, so that the faults done at any point of a long run are a random sample
     faults = [(site, value) for site in range(len(engine.sites)) for value in (0, 1)]
     collapsed = len(faults)
+    random.Random(args.seed).shuffle(faults)
     if args.sample:
-        faults = random.Random(args.seed).sample(faults, min(args.sample, len(faults)))
+        faults = faults[:args.sample]
     print(f"detect {unit}: {engine.faults_uncollapsed} faults, {collapsed} after collapsing, "
-          f"{len(faults)} simulated, {engine.cycles} trace cycles", flush=True)
+          f"{len(faults)} to simulate, {engine.cycles} trace cycles", flush=True)
 
+    results = load_results(args, [args.netlist, args.trace, args.spec])
+    if args.report_only:
+        write_report(args, engine, unit, [f for f in faults if f in results], collapsed, results,
+                     time.time() - started, len(faults))
+    todo = [fault for fault in faults if fault not in results]
+    if len(todo) < len(faults):
+        print(f"detect {unit}: {len(faults) - len(todo)} faults taken from {args.results}", flush=True)
 
     # Compile both kernels once here, so the forked workers inherit them
     warm = engine.simulator([], 64)
@@ -1130,8 +1143,7 @@ def main():
 
     # Faults that keep the state moving under steady inputs come back from the first pass and
     # run again in batches that never set a machine aside
-    results = {}
-    deferred = run_campaign(args, unit, faults, True, results, started)
+    deferred = run_campaign(args, unit, todo, True, results, started)
     if deferred:
         print(f"detect {unit}: {len(deferred)} faults set aside, simulated again without skipping", flush=True)
         if run_campaign(args, unit, deferred, False, results, started):
@@ -1139,7 +1151,46 @@ def main():
 
     print(f"detect {unit}: the fault-free machine of every batch matches the trace from cycle "
           f"{engine.first_cycle}", flush=True)
-    write_report(args, engine, unit, faults, collapsed, results, time.time() - started)
+    write_report(args, engine, unit, faults, collapsed, results, time.time() - started, len(faults))
+
+
+def fingerprint(paths):
+    digest = hashlib.sha256()
+    for path in paths:
+        with open(path, "rb") as handle:
+            digest.update(handle.read())
+    return digest.hexdigest()
+
+
+def load_results(args, inputs):
+    """Results of an earlier run on the same netlist, trace and spec; the file restarts otherwise."""
+    results = {}
+    if not args.results:
+        return results
+    key = fingerprint(inputs)
+    lines = []
+    if os.path.exists(args.results):
+        with open(args.results) as handle:
+            lines = handle.read().splitlines()
+    if lines and lines[0] == f"# {key}":
+        for line in lines[1:]:
+            fields = line.split("\t")
+            if len(fields) != 6:
+                continue
+            site, value, first_corrupt, consume, alarm = (int(field) for field in fields[:5])
+            results[(site, value)] = (first_corrupt, fields[5], consume, alarm)
+    else:
+        with open(args.results, "w") as handle:
+            handle.write(f"# {key}\n")
+    return results
+
+
+def save_results(args, stored):
+    if not args.results:
+        return
+    with open(args.results, "a") as handle:
+        for (site, value), (first_corrupt, port, consume, alarm) in stored.items():
+            handle.write(f"{site}\t{value}\t{first_corrupt}\t{consume}\t{alarm}\t{port}\n")
 
 
 def run_campaign(args, unit, faults, evict, results, started):
@@ -1154,7 +1205,10 @@ def run_campaign(args, unit, faults, evict, results, started):
     else:
         outcomes = map(run_batch, batches)
     for batch_faults, outcome in outcomes:
-        deferred += store(batch_faults, outcome, results)
+        stored = {}
+        deferred += store(batch_faults, outcome, stored)
+        results.update(stored)
+        save_results(args, stored)
         done += 1
         print(f"detect {unit}: batch {done}/{len(batches)} at {time.time() - started:.0f} s", flush=True)
     if pool:
@@ -1177,7 +1231,7 @@ def store(faults, outcome, results):
     return set_aside
 
 
-def write_report(args, engine, unit, faults, collapsed, results, elapsed):
+def write_report(args, engine, unit, faults, collapsed, results, elapsed, planned):
     counts = {"detected": 0, "missed": 0, "no effect": 0, "alarm only": 0}
     misses = []
     for fault in faults:
@@ -1197,7 +1251,8 @@ def write_report(args, engine, unit, faults, collapsed, results, elapsed):
         f"trace cycles {engine.cycles}, checked from cycle {engine.first_cycle}",
         f"faults before collapsing {engine.faults_uncollapsed}",
         f"faults after collapsing {collapsed}",
-        f"faults simulated {len(faults)}" + (f" (random sample, seed {args.seed})" if args.sample else ""),
+        f"faults simulated {len(faults)}" + (f" (random sample, seed {args.seed})" if args.sample else "")
+        + (f", RUN INCOMPLETE: {planned - len(faults)} of {planned} not simulated" if len(faults) < planned else ""),
         f"detected {counts['detected']}",
         f"missed {counts['missed']}",
         f"no effect {counts['no effect']} ({unobservable} of them on pins with no path to an output or flop)",
@@ -1217,7 +1272,7 @@ def write_report(args, engine, unit, faults, collapsed, results, elapsed):
     with open(args.report, "w") as handle:
         handle.write(text)
     print(text, end="")
-    passed = judged > 0 and coverage >= args.target
+    passed = judged > 0 and coverage >= args.target and len(faults) == planned
     print(f"detect {unit}: coverage {coverage:.2f}% of {judged} faults that corrupt a result, "
           f"{'target met' if passed else 'TARGET MISSED'}")
     sys.exit(0 if passed else 2)

@@ -48,7 +48,8 @@ DETECT_ARGS_$(1) = --netlist $$(DETECT_DIR)/$(1)_flat.v --liberty $$(DETECT_LIBS
 .PHONY: detect-$(1) detect-sample-$(1)
 
 detect-$(1): $$(DETECT_DIR)/$(1)_flat.v $$(DETECT_DIR)/$(1).trace
-	$$(DETECT_PY) scripts/detect.py $$(DETECT_ARGS_$(1)) --report $$(DETECT_DIR)/$(1).report --machines 4096
+	$$(DETECT_PY) scripts/detect.py $$(DETECT_ARGS_$(1)) --report $$(DETECT_DIR)/$(1).report --machines 4096 \
+	  --results $$(DETECT_DIR)/$(1).results
 
 detect-sample-$(1): $$(DETECT_DIR)/$(1)_flat.v $$(DETECT_DIR)/$(1).trace
 	$$(DETECT_PY) scripts/detect.py $$(DETECT_ARGS_$(1)) --report $$(DETECT_DIR)/$(1)-sample.report \
