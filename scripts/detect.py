@@ -1127,7 +1127,7 @@ def main():
     print(f"detect {unit}: {engine.faults_uncollapsed} faults, {collapsed} after collapsing, "
           f"{len(faults)} to simulate, {engine.cycles} trace cycles", flush=True)
 
-    results = load_results(args, [args.netlist, args.trace, args.spec])
+    results = load_results(args, [args.netlist, args.trace, args.spec, os.path.abspath(__file__)])
     if args.report_only:
         write_report(args, engine, unit, [f for f in faults if f in results], collapsed, results,
                      time.time() - started, len(faults))
@@ -1163,7 +1163,7 @@ def fingerprint(paths):
 
 
 def load_results(args, inputs):
-    """Results of an earlier run on the same netlist, trace and spec; the file restarts otherwise."""
+    """Results of an earlier run on the same netlist, trace, spec and engine; the file restarts otherwise."""
     results = {}
     if not args.results:
         return results
@@ -1179,6 +1179,8 @@ def load_results(args, inputs):
                 continue
             site, value, first_corrupt, consume, alarm = (int(field) for field in fields[:5])
             results[(site, value)] = (first_corrupt, fields[5], consume, alarm)
+    elif args.report_only:
+        fail(f"{args.results} holds no results of this netlist, trace, spec and engine")
     else:
         with open(args.results, "w") as handle:
             handle.write(f"# {key}\n")

@@ -1,6 +1,6 @@
 # Detection coverage of single stuck-at faults with kyupy: make detect-pe, detect, detect-sample
 #
-# Each unit fragment dv/detect/<unit>-unit.mk calls detect_unit and adds its name to DETECT_UNITS.
+# Each unit fragment dv/detect/<unit>-unit.mk calls detect_unit and gives the rule of its trace.
 
 DETECT_DIR := $(BUILD)/detect
 DETECT_LIBS = $(filter-out %/fakeram7_2048x39.lib,$(SYN_WC_LIBS))
@@ -21,8 +21,9 @@ $(DETECT_MODEL): $(TOP_PE_LIB) $(TOP_TB_DEPS) $(DETECT_REC_SRC)
 	  $(TOP_FULL_TB_SRC) $(DETECT_REC_SRC) --Mdir $(@D) -o Vlkb_tb_top > $(@D)/build.log 2>&1 \
 	  || (tail -n 40 $(@D)/build.log; exit 1)
 
-# $(1) unit, $(2) module, $(3) synthesis target. The unit fragment gives the trace rule of
-# $(DETECT_DIR)/$(1).trace and the spec dv/detect/$(1).json.
+# $(1) unit, $(2) module, $(3) synthesis target. The unit fragment gives the rule of
+# $(DETECT_DIR)/$(1).trace, and the spec is dv/detect/$(1).json. A stopped detect-$(1) resumes
+# from $(DETECT_DIR)/$(1).results.
 #
 # The netlist keeps the hierarchy of the duplicates, so it is flattened first, with no
 # optimisation pass, because kyupy reads flat structural Verilog only.
