@@ -36,6 +36,7 @@ CI_FIRST :=
 -include dv/campaign/campaign.mk
 -include syn/syn.mk
 -include scripts/mutants.mk
+-include dv/detect/detect.mk
 
 .PHONY: all lint test elab synth clean
 
