@@ -1,4 +1,5 @@
-# Synthesis, pre-placement timing and the netlist check (make synth, synth-reduced, synth-pe)
+# Synthesis, pre-placement timing and the netlist check (make synth, synth-reduced, synth-pe,
+# synth-fadd)
 
 SYN_RTL := $(abspath rtl)
 SYN_WORK := $(abspath $(BUILD))/syn
@@ -15,7 +16,7 @@ SYN_KEEP = $(shell awk '$$1 == "keep" {print $$2}' $(SYN_TABLE))
 
 SYN_REDUCED_DEFINES = $(patsubst +define+%,-D %,$(shell grep -E '^\+define\+' rtl/lkb_reduced.f))
 
-.PHONY: synth synth-pe synth-reduced
+.PHONY: synth synth-pe synth-reduced synth-fadd
 
 synth: SYN_DESIGN = lkb_top
 synth: SYN_FILES = $(SYN_TOP_FILES)
@@ -28,10 +29,13 @@ synth-reduced: SYN_WORK := $(abspath $(BUILD))/syn-reduced
 synth-pe: SYN_DESIGN = lkb_mmpe
 synth-pe: SYN_FILES = $(SYN_TOP_FILES)
 synth-pe: SYN_SDC = $(abspath syn/constraint_pe.sdc)
+synth-fadd: SYN_DESIGN = lkb_fadd
+synth-fadd: SYN_FILES = $(SYN_TOP_FILES)
+synth-fadd: SYN_SDC = $(abspath syn/constraint.sdc)
 
 # Every run starts from a clean work folder, because the flow does not see
 # changes to the keep list. The netlist check runs even when timing fails.
-synth synth-pe synth-reduced:
+synth synth-pe synth-reduced synth-fadd:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	rm -rf $(SYN_WORK)/$(SYN_DESIGN)
 	mkdir -p $(SYN_WORK)/$(SYN_DESIGN)

@@ -960,6 +960,25 @@ class lkb_tests;
     env.check_clean("multiplication target");
   endtask
 
+  // Short jobs on random operands for the lkb_fadd trace of the detection-coverage
+  // run. The RSA_CRT job alone issues every opcode that MONTMUL and MODEXP use,
+  // and the MONTMUL of two to four words adds multi-word passes. Lengths stay
+  // small because the fault simulation replays every cycle for every fault.
+
+  task test_detect_fadd();
+    lkb_key wide = modulus_key($urandom_range(65, 128), 1);
+    lkb_key narrow = modulus_key($urandom_range(2, 32), 1);
+    lkb_key signer = key($urandom_range(1) != 0 ? "0006_a" : "0006_b");
+    env.start();
+    env.load_key(wide, 0);
+    env.load_key(signer, 1);
+    env.run_one(job(`LKB_JOB_MONTMUL, wide, 0, 0));
+    env.run_one(crt_job(signer, 1, 1, rand_below(signer.n)));
+    env.load_key(narrow, 0);
+    env.run_one(job(`LKB_JOB_MONTMUL, narrow, 0, 2));
+    env.check_clean("detect_fadd");
+  endtask
+
   task run(string name);
     string reduced[$] = '{"0006", "0064", "0095", "0160", "0256", "0384", "0512"};
     int job_count = 24;
@@ -984,6 +1003,7 @@ class lkb_tests;
       "mul_target": test_mul_target();
       "rsa2048": test_rsa_target("RSA-2048 CRT", "2048", 360_000);
       "rsa4096": test_rsa_target("RSA-4096 CRT", "4096", 1_450_000);
+      "detect_fadd": test_detect_fadd();
       default: lkb_report::check(0, {"unknown test ", name});
     endcase
   endtask
