@@ -32,64 +32,83 @@ Target          What it does
 Test targets
 ------------
 
-=========================  ====================================================
-Target                     Contents
-=========================  ====================================================
-``test-opmem``             lkb_opmem against a memory model with its own SECDED:
-                           every single and double flip, random traffic on all
-                           ports, ECC alarms and counters, sweep, slot clear,
-                           host priority, reset in mid-traffic, access in the
-                           first cycle after reset and after the sweep, and the
-                           bank-budget assertion firing on a deliberate collision.
-``test-regs``              lkb_regs with AXI4-Lite and AXI4 agents under random
-                           backpressure, a register and window model written from
-                           ``interface.rst``, queue overflow and refusal, the full
-                           job queue with no completion read, interrupt rules,
-                           every window rule, reset in mid-traffic. Three seeds.
-``test-fmgr``              lkb_fmgr against a model of the recovery policy: retry,
-                           retirement, limits, VERIFY, lock, zeroize, error log.
-                           NUM_PE 32 and 2.
-``test-seq``               lkb_seq against a behavioural datapath: MONTMUL, MODEXP
-                           and RSA_CRT at one to eight words, checked against
-                           Python's ``pow`` (``dv/unit/seq/gen_cases.py``), with
-                           retry, abort, stop, invalid descriptors and injected
-                           upsets of the duplicated state.
-``test-fadd-smoke``,       Every lkb_fadd opcode and the lkb_resid tag and
-``test-resid-smoke``       end checks on directed and random cases.
-``mmarray_smoke``          lkb_mmarray alone at the reduced and formal sizes:
-                           MM, PROD, PRODNT, pass schedule, fault probes
-                           (fix bus stuck at the array register and at the PE
-                           inputs, a fault only in fix passes, counter copies,
-                           bypass parity, MM len_b).
-``test-datapath-reduced``, lkb_mmarray, lkb_fadd and lkb_resid together against
-``test-datapath-full``     a model of the algorithm: MM at s = 1 to 128 with all,
-                           all but one and two active PEs, long A, product mode,
-                           two multiplications in flight in both chain orders
-                           (with retired PEs, beside a product, and flushed in
-                           mid-pair), every vector opcode, cycle budgets, the
-                           four-cycle quotient loop, length checks, corrected
-                           and uncorrectable slot tags, and one forced fault
-                           per check domain.
-``test-top``               lkb_top in the reduced build (4 PEs, 16 words): register
-                           rules, RSA_CRT with plain and blinded exponents, all
-                           lengths, corner cases, random jobs, queue, zeroize,
-                           reset, interrupt, window, aborts and lock. In the full
-                           build: the 2,048-bit multiplication target, RSA-1024
-                           and RSA-2048 signatures.
-``test-top-fault``         Fault injection at the top level through hierarchical
-                           force and deposit, in the reduced build: transient
-                           faults in every domain, retirement, a permanent
-                           fix-bus fault, a fault only in fix passes, flips of
-                           selects, lengths, tag valid bits, the write path,
-                           vector results and lkb_fadd's shared control, an
-                           MM with len_b out of range, aborts and lock.
-``test-top-perf``          Outside CI, on a flat full-size model with the fault
-                           injector: RSA-2048 and RSA-4096 with blinded
-                           exponents, both again after a permanent fault has
-                           retired one PE, the 2,048-bit multiplication with
-                           one PE retired, 1,024-, 1,056- and 2,080-bit CRT
-                           keys, full-size corners and the longest MODEXP.
-=========================  ====================================================
+=============================  ====================================================
+Target                         Contents
+=============================  ====================================================
+``test-opmem``                 lkb_opmem against a memory model with its own SECDED:
+                               every single and double flip, random traffic on all
+                               ports, ECC alarms and counters, sweep, slot clear,
+                               host priority, reset in mid-traffic, access in the
+                               first cycle after reset and after the sweep, and the
+                               bank-budget assertion firing on a deliberate collision.
+``test-regs``                  lkb_regs with AXI4-Lite and AXI4 agents under random
+                               backpressure, a register and window model written from
+                               ``interface.rst``, queue overflow and refusal, the full
+                               job queue with no completion read, interrupt rules,
+                               every window rule, reset in mid-traffic. Three seeds.
+``test-fmgr``                  lkb_fmgr against a model of the recovery policy: retry,
+                               retirement, limits, VERIFY, lock, zeroize, error log.
+                               NUM_PE 32 and 2.
+``test-seq``                   lkb_seq against a behavioural datapath: MONTMUL, MODEXP
+                               and RSA_CRT at one to eight words, checked against
+                               Python's ``pow`` (``dv/unit/seq/gen_cases.py``), with
+                               retry, retry of one chain of a pair, abort, stop,
+                               invalid descriptors and injected upsets of the
+                               duplicated state. Every issued operation is checked
+                               against the working-slot rule of ``design.rst``.
+``test-fadd-smoke``,           Every lkb_fadd opcode and the lkb_resid tag and
+``test-resid-smoke``           end checks on directed and random cases.
+``mmarray_smoke``              lkb_mmarray alone at the reduced and formal sizes:
+                               MM, PROD, PRODNT, pass schedule, fault probes
+                               (fix bus stuck at the array register and at the PE
+                               inputs, a fault only in fix passes, counter copies,
+                               bypass parity, MM len_b).
+``test-datapath-reduced``,     lkb_mmarray, lkb_fadd and lkb_resid together against
+``test-datapath-full``         a model of the algorithm: MM at s = 1 to 128 with all,
+                               all but one and two active PEs, long A, product mode,
+                               two multiplications in flight in both chain orders
+                               (with retired PEs, beside a product, and flushed in
+                               mid-pair), every vector opcode, cycle budgets, the
+                               four-cycle quotient loop, length checks, corrected
+                               and uncorrectable slot tags, one forced fault
+                               per check domain, and the retry of one chain of a
+                               pair with the real lkb_fmgr (``chainretry``), whose
+                               cost is checked against the limit.
+``test-top``                   lkb_top in the reduced build (4 PEs, 16 words): register
+                               rules, RSA_CRT with plain and blinded exponents, all
+                               lengths, corner cases, random jobs, queue, zeroize,
+                               reset, interrupt, window, aborts and lock. In the full
+                               build: the 2,048-bit multiplication target, RSA-1024
+                               and RSA-2048 signatures.
+``test-top-fault``             Fault injection at the top level through hierarchical
+                               force and deposit, in the reduced build: transient
+                               faults in every domain, retirement, a permanent
+                               fix-bus fault, a fault only in fix passes, flips of
+                               selects, lengths, tag valid bits, the write path,
+                               vector results and lkb_fadd's shared control, an
+                               MM with len_b out of range, flips of the lkb_seq
+                               step frame, job word, prepared descriptor and state
+                               code, the retry of one chain of an RSA_CRT pair,
+                               aborts and lock.
+``campaign-recovery-sample``   The recovery campaign's CI sample: 40 flips, 10 per
+                               group, in one 512-bit RSA_CRT job of the reduced
+                               build, each run forked from the fault-free job at
+                               its flip.
+``detect-sample``              The detection-coverage flow on a seeded sample of 300
+                               faults of each unit (one PE and lkb_fadd), with the
+                               syntheses and traces it needs.
+``test-top-perf``              Outside CI, on a flat full-size model with the fault
+                               injector: RSA-2048 and RSA-4096 with blinded
+                               exponents, both again after a permanent fault has
+                               retired one PE, the 2,048-bit multiplication with
+                               one PE retired, 1,024-, 1,056- and 2,080-bit CRT
+                               keys, full-size corners and the longest MODEXP.
+``campaign-recovery``          Outside CI: the 2,000-flip recovery campaign on a
+                               flat full-size model (below).
+``detect``                     Outside CI: detection coverage of the whole fault
+                               list of one PE and of lkb_fadd (below).
+                               ``detect-pe`` and ``detect-fadd`` run one unit.
+=============================  ====================================================
 
 Measured results
 ----------------
@@ -110,10 +129,16 @@ RSA-4096 CRT signature, one PE retired     1,210,619        2,900,000   ``test-t
                                            cycles
 p and q multiplication pair, RSA-2048      214 cycles                   ``test-top-perf``
 p and q multiplication pair, RSA-4096      418 cycles                   ``test-top-perf``
-Retry of a pair after a flush, s = 32      about 237        226         ``test-datapath-full``
-                                           cycles
-Retry of a pair after a flush, s = 64      about 441        328         ``test-datapath-full``
-                                           cycles
+Retry of one chain of a pair, s = 32       129 cycles       226         ``test-datapath-full``
+Retry of one chain of a pair, s = 64       231 cycles       328         ``test-datapath-full``
+Retry of a pair after a full flush,        about 237        226         ``test-datapath-full``
+s = 32                                     cycles
+Retry of a pair after a full flush,        about 441        328         ``test-datapath-full``
+s = 64                                     cycles
+Stuck-at detection coverage, one PE        99.13%, partial  99%         ``detect-pe``
+Stuck-at detection coverage, lkb_fadd      19.59%           99%         ``detect-fadd``
+Transient recovery of alarmed RSA-2048     see below        95%         ``campaign-recovery``
+lkb_fadd alone, worst slack at 480 MHz     +126.7 ps        0           ``synth-fadd``
 One PE alone, worst slack at 480 MHz       +241.5 ps        0           ``synth-pe``
 Reduced top level, worst slack at 480 MHz  +153.0 ps        0           ``synth-reduced``
 Whole design, worst slack at 480 MHz       -12.2 ps         0           ``synth``
@@ -122,7 +147,71 @@ Whole design, worst slack at 480 MHz       -12.2 ps         0           ``synth`
 The pair figures are the median distance between the issues of successive
 p and q multiplication pairs; the architecture's estimates are 214 and 418
 cycles. The limit of a retry is the specification's one multiplication plus
-100 cycles (126 + 100 at s = 32, 228 + 100 at s = 64).
+100 cycles (126 + 100 at s = 32, 228 + 100 at s = 64). A retry's cost is the
+number of cycles the pair needs to commit beyond the same pair without the
+fault, at the worst fault point: ``chainretry`` sweeps the fault every 8
+cycles through both multiplications of a pair, on both chains. An alarm that
+names one chain retries that chain alone; any other alarm still flushes and
+retries both (see the known issues).
+
+The synthesis figures were measured on the RTL before the retry of one chain
+and the lkb_seq hardening, except ``synth-fadd``; the known issues give the
+reduced build's result on the current RTL.
+
+Detection coverage
+------------------
+
+``make detect`` measures which share of the single stuck-at faults of one
+synthesized PE and of lkb_fadd raise an alarm before the result they corrupt
+is consumed. Each unit is synthesized alone (``make synth-pe``,
+``make synth-fadd``), its netlist is flattened by Yosys with no optimisation
+pass, and its ports are recorded cycle by cycle in a full-size top-level run
+with random operands. ``scripts/detect.py`` builds a kyupy technology library
+from the ASAP7 Liberty functions and simulates every fault against the
+trace, thousands of faulty machines side by side in one kyupy circuit, each
+with its own injection gate. Machine 0 carries no fault and must reproduce
+the recorded outputs in every cycle, or the run fails. The faults are stuck-at
+0 and 1 on every cell pin except clocks, and a net with one reader counts
+once. Every flop starts at 0, and reset is held for the first cycles of the
+trace. The propagation loop is our own numba loop over 64-bit words on kyupy's
+operation list, because kyupy's kernel was too slow for the whole fault
+list; 100 cycles of every batch also run through kyupy's kernel and must
+agree.
+
+A fault corrupts a result when a result port of the unit differs from the
+fault-free machine in a cycle where the result is valid. It is detected when
+an alarm of the unit, or a parity check of the unit that takes the word,
+fires early enough to stop the commit of the operation that consumes the
+result (``dv/detect/pe.json`` and ``fadd.json`` list the ports, checks and
+consumers). A machine is no longer watched once its first alarm takes effect,
+so a fault that alarms before it corrupts anything counts as "alarm only"
+and not as detected. That makes the figure a lower bound. lkb_resid's end
+check and write-path residue are outside both units and are not modelled, so
+a corruption that only they would catch counts as missed.
+
+The PE is PE 16 of the full-size array, recorded in test ``detect`` (six
+MONTMUL jobs at random lengths, two of them putting the fix pass in PE 16,
+and one MODEXP, 16,373 cycles). Its netlist has 390,868 faults, 306,012 after
+collapsing. The first 257,851 of them in random order gave 99.13% coverage
+(58,600 detected, 512 missed, 68,618 with no effect and 130,121 alarm only).
+Most misses are on the fix-pass quotient register ``qf_data`` and on the
+valid flags of the links, results and quotients, whose checks lie outside the
+PE. The whole list has not finished on this RTL (known issues).
+
+lkb_fadd (12,350 cells) is recorded in test ``detect_fadd``: MONTMULs on
+random moduli and an RSA_CRT job, 10,682 cycles covering every opcode that
+jobs issue. Of 81,110 faults (65,478 after collapsing), 2,550 are detected,
+10,469 missed, 22,363 have no effect and 30,096 alarm only, so coverage is
+19.59% against the target of 99%. Counting the faults that alarm before they
+corrupt as detected gives 58.41%, still far short. The misses lie in the
+write path after the lane compare (4,491), the next-value logic of the
+guarded control registers (3,810), the read requests (1,157) and the N'
+operand registers (833); each is printed in ``build/detect/fadd.report``.
+
+CI runs ``make detect-sample``, 300 faults of each unit drawn with a fixed
+seed. The PE sample meets the target. The lkb_fadd sample misses it and is
+reported as a known issue rather than a failure; any other failure of either
+sample, such as a trace the netlist does not reproduce, fails CI.
 
 Mutants
 -------
@@ -158,12 +247,47 @@ Known issues
 Each line is a test that fails, a target that is missed, a feature that is
 not built yet, or a weakness found by a probe or by reasoning.
 
-- One flush drops both multiplications in flight, as the architecture's
-  retry policy flushes every operation in flight. Retrying a pair therefore
-  costs about a whole pair: about 237 cycles at s = 32 against the
-  specification's 226, and about 441 at s = 64 against 328
-  (``test-datapath-full``). A retry with one operation in flight stays within
-  the limit.
+- An alarm that cannot be tied to one chain still flushes both
+  multiplications in flight, so its retry costs about a pair: about 237
+  cycles at s = 32 against the specification's 226, and about 441 at s = 64
+  against 328 (``test-datapath-full``). These are the ring buffer, feed, fix
+  bus, ARR_CTL, RES_TAG, ECC, SEQ, VERIFY, lkb_fadd guard, NINV and clash
+  alarms, PE errors in the first two cycles of a pass, and a retry that
+  retires a PE, because the retirement mask may only change with the array
+  idle.
+- The failing chain's multiplication runs to its end before its retry, so an
+  early fault costs as much as a late one. The lkb_seq formal harness ties
+  ``retry_one`` low, so the release checks do not cover a retry of one chain.
+  A rollback that arrives while a re-issue is pending, and two errors of
+  different chains in one cycle, are covered by reasoning only.
+- The stuck-at detection coverage of lkb_fadd is 19.59% against the
+  specification's 99% (``make detect-fadd``), 58.41% if faults that alarm
+  before they corrupt are counted. The write path after the lane compare,
+  the next-value logic of the guarded control, the read requests and the N'
+  operand registers have no check inside lkb_fadd. The figure was measured
+  before lkb_fadd gained its ``alarm_one`` output.
+- The detection coverage of the PE (99.13%) comes from 257,851 of its 306,012
+  collapsed faults; the whole list has not finished on this RTL
+  (``make detect-pe``). Inside the PE, ``qf_data_reg`` has no parity, the
+  valid flags and ``u_ctl.emit_words_reg`` have no check, ``u_ctl.words`` is
+  an input of the duplicate control so the duplicate cannot see a fault on
+  it, and link word 0 to the next PE has no parity check.
+- ``make detect-sample`` adds about 5 minutes of wall time to CI because it
+  synthesizes the PE and lkb_fadd.
+- ``test-seq`` fails at seeds 3, 4, 5 and 9 (not the CI seeds 7 and 11) in
+  its ``upset-inflight`` scenario: after a flip of the in-flight count, the
+  rollback restarts after the oldest operation and the re-issued operation
+  differs from the original, so the job ends in FAULT with nothing released.
+- A double flip in lkb_seq's job word still ends the job with FAULT, now
+  under its own tag and with its own slot cleared, although the complemented
+  copy could let it recover.
+- lkb_seq's ``fl_mm_reg``, ``fl_hb_reg`` and ``fl_dst0/1_reg`` are not
+  checked, and a flip of ``fl_chain_reg`` is caught only at the commit. A
+  prepared descriptor flipped in its own issue cycle goes out once and is
+  flushed a cycle later. A state flip in HALT in the cycle an abort arrives
+  loses the abort and leaves lkb_seq halted until reset or zeroize. The
+  cycle and multiplication counters are not protected (a flip gives a wrong
+  cycle count only).
 - Timing is not closed at full size: ``make synth`` misses 480 MHz by
   12.2 ps at two endpoints of PE 0, on the path from the ring buffer's
   fall-through select into PE 0's resolve adder (``doc/synthesis.rst``). This
@@ -194,17 +318,15 @@ not built yet, or a weakness found by a probe or by reasoning.
 - The write-path residue covers data, not addresses. A flip of the write row,
   bank or word index after the lanes is seen only by a later tag check, which
   ends in an abort rather than a recovery.
-- A double flip in the job identity word ends in FAULT, but the completion
-  carries the corrupted tag and the output clear may go to another I/O slot
-  (the job's own slot stays closed). The working-slot choice, subroutine
-  context, return address, window mode and completion status of lkb_seq are
-  not duplicated; the first four rely on slot tags, residue checks and
-  rollback.
 - MODEXP and the p and q contexts still build R^2 mod N by about s + 83
   modular doublings each.
 - lkb_seq issues one cycle after a commit; issuing in the commit cycle broke
   value independence of the cycle count.
-- Mutant row 29 survives, and eqy does not prove it equivalent.
+- Mutant row 29 is waived. eqy cannot prove it equivalent because it
+  partitions at the microcode word, and ABC pdr on lkb_seq_step as one
+  partition from reset did not finish in 20 minutes. The proof that the row
+  changes no output of lkb_seq_step (``make formal``, ``seq_eqv``) rests on a
+  hand-written invariant and is not part of CI.
 - Release gating is checked only for 40 cycles after reset (the shortest
   MONTMUL release) and checker soundness has no proof yet (``make formal``).
 - lkb_fadd.v keeps about 610 lines of logic after its split, slightly over

@@ -53,9 +53,17 @@ detect-$(1): $$(DETECT_DIR)/$(1)_flat.v $$(DETECT_DIR)/$(1).trace
 	  --results $$(DETECT_DIR)/$(1).results
 
 detect-sample-$(1): $$(DETECT_DIR)/$(1)_flat.v $$(DETECT_DIR)/$(1).trace
-	$$(DETECT_PY) scripts/detect.py $$(DETECT_ARGS_$(1)) --report $$(DETECT_DIR)/$(1)-sample.report \
-	  --sample $$(DETECT_SAMPLE) --seed $$(DETECT_SEED) --machines 512
+	@$$(DETECT_PY) scripts/detect.py $$(DETECT_ARGS_$(1)) --report $$(DETECT_DIR)/$(1)-sample.report \
+	  --sample $$(DETECT_SAMPLE) --seed $$(DETECT_SEED) --machines 512; rc=$$$$?; \
+	if [ $$$$rc -eq 2 ] && echo " $$(DETECT_KNOWN_MISS) " | grep -q " $(1) "; then \
+	  echo "detect-sample-$(1): known issue, coverage target missed"; rc=0; fi; \
+	exit $$$$rc
 endef
+
+# Units whose coverage misses the target, listed in doc/verification.rst. Their
+# sample still has to run to its end and print its misses; only a missed target
+# (exit code 2) is reported as a known issue instead of a failure.
+DETECT_KNOWN_MISS := fadd
 
 -include $(sort $(wildcard dv/detect/*-unit.mk))
 

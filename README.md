@@ -43,8 +43,10 @@ make ci
 
 which runs `make lint`, `make elab`, `make test` and `make mutants` side by
 side. It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
-the `cryptography` package, OpenSSL's libcrypto headers (`libssl-dev`) and
-ccache. `.ci/run` installs the packages and then runs it.
+the `cryptography`, `kyupy` and `numba` packages, OpenSSL's libcrypto headers
+(`libssl-dev`), ccache, and the OpenROAD flow scripts with the ASAP7 platform
+in `$FLOW_HOME`, because the detection sample synthesizes one PE and lkb_fadd.
+`.ci/run` installs the packages and then runs it.
 
 ## Features and status
 
@@ -67,16 +69,26 @@ Working and tested at the top level:
   in lkb_fadd, SECDED on every word and on the job state, and a sequencer with
   complemented counter copies, checkpoints and rollback.
 - Retry, PE retirement, abort, the abort threshold and lock, zeroize with
-  cancel, and the 16-entry error log.
+  cancel, and the 16-entry error log. An alarm that names one of two
+  multiplications in flight retries that one alone while the other commits.
 - AXI4-Lite registers with job and completion queues and the interrupt, and
   the AXI4 window onto HB with its access rules. `sw/lkb_pka_regs.h` is the
   register header.
 - Synthesis keeps every duplicate and checker, and `make synth` checks the
   netlist for them.
 
-Not built yet: coverage, the detection-coverage and recovery campaigns,
-layout and the gate-level check. SymbiYosys proofs cover the job queue and
-release gating only (`make formal`, outside CI).
+Fault campaigns, outside CI with a small sample of each in CI:
+
+- `make campaign-recovery` flips 2,000 single bits of array, accumulator,
+  residue and sequencer state during RSA-2048 jobs, each run forked from the
+  fault-free simulation at its flip.
+- `make detect` measures stuck-at detection coverage of one synthesized PE
+  and of lkb_fadd with kyupy. The PE meets the 99% target on the part of its
+  fault list run so far; lkb_fadd misses it (`doc/verification.rst`).
+
+Not built yet: line and branch coverage, layout and the gate-level check.
+SymbiYosys proofs cover the job queue, release gating and one mutant's
+equivalence only (`make formal`, outside CI).
 
 ## Measured results
 
@@ -88,6 +100,9 @@ release gating only (`make formal`, outside CI).
 | 2,048-bit multiplication, one PE retired | 234 cycles | 520 | `make test-top-perf` |
 | RSA-2048 CRT signature, one PE retired | 335,427 cycles | 720,000 | `make test-top-perf` |
 | RSA-4096 CRT signature, one PE retired | 1,210,619 cycles | 2,900,000 | `make test-top-perf` |
+| Retry of one chain of a pair, s = 32 and s = 64 | 129 and 231 cycles | 226 and 328 | `make test-datapath-full` |
+| Stuck-at detection coverage, one PE (partial list) | 99.13% | 99% | `make detect-pe` |
+| Stuck-at detection coverage, lkb_fadd | 19.59% (missed) | 99% | `make detect-fadd` |
 | One PE alone, worst slack at 480 MHz, slow corner, before placement | +241.5 ps | 0 | `make synth-pe` |
 | Reduced top level (4 PEs), worst slack at 480 MHz | +153.0 ps | 0 | `make synth-reduced` |
 | Whole design, worst slack at 480 MHz | -12.2 ps at 2 endpoints (missed) | 0 | `make synth` |
