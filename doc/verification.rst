@@ -339,15 +339,14 @@ not built yet, or a weakness found by a probe or by reasoning.
   cannot reach into, so it has no fault injector and the fault tests run in
   the reduced build. The full-size datapath model stays flat for the same
   reason and is the longest build in CI.
-- Not built yet: line and branch coverage, the kyupy detection-coverage
-  measurement, the 2,000-flip recovery campaign with snapshots, the layout
-  (``make pnr``) and the gate-level check from X. SymbiYosys proofs cover the
-  job queues and release gating only.
+- Not built yet: line and branch coverage, the layout (``make pnr``) and the
+  gate-level check from X. SymbiYosys proofs cover the job queues, release
+  gating and the equivalence of mutant row 29 only.
 
 Formal
 ------
 
-``make formal`` runs SymbiYosys on two harnesses under ``dv/formal/`` and
+``make formal`` runs SymbiYosys on three harnesses under ``dv/formal/`` and
 prints one line per property with its result and its depth, or "unbounded"
 for a full proof. It fails when any property fails or is left undecided, and
 it is not part of CI yet. Each harness keeps its unit whole and drives every
@@ -440,6 +439,18 @@ abort set the status and the rollback won the next state. lkb_seq now ends a
 job whose compare failed with VERIFY when a retry arrives, and lets an abort
 win over a retry in the same cycle. With that change both checks hold to
 40 cycles.
+
+The third harness, ``seq_eqv``, shows that mutant row 29 changes no output
+of lkb_seq_step. It is a miter of lkb_seq_step against a copy with the
+mutant applied and its modules renamed (``scripts/mutants.py copy`` writes it
+under ``build/``), held in reset in the first cycle and free after that. It
+asserts equal outputs and an invariant written by hand: the two copies agree
+except for the accumulator choice of the setup's chain while pc is 84 or 85.
+Task ``prove`` (formal build) and ``prove_full`` (full size) pass by
+k-induction at depth 4, so the result is unbounded. Task ``negative`` runs
+the same miter on a control copy whose step 83 names TMP0 instead of TMP1,
+and it must find an output difference, which abc bmc3 does at step 5. The
+lkb_seq harness above ties ``retry_one`` low.
 
 Planted faults show that the checks can fail. On a copy of lkb_seq that
 asserts ``slot_open`` in S_ISSUE, ``open_gated`` fails at step 8. On a copy of

@@ -36,6 +36,7 @@ module lkb_fadd_trace (
     input wire [    `LKB_RES_W-1:0] vec_high,
     input wire                      alarm_valid,
     input wire [  `LKB_ALARM_W-1:0] alarm,
+    input wire                      alarm_one,
     input wire                      op_commit
 );
 
@@ -100,6 +101,7 @@ module lkb_fadd_trace (
       $fwrite(fd, "# out vec_high %0d\n", `LKB_RES_W);
       $fwrite(fd, "# out alarm_valid 1\n");
       $fwrite(fd, "# out alarm %0d\n", `LKB_ALARM_W);
+      $fwrite(fd, "# out alarm_one 1\n");
       $fwrite(fd, "# mark op_commit\n");
       $fwrite(fd, "# mark op_commit_next\n");
     end
@@ -142,7 +144,7 @@ module lkb_fadd_trace (
             wr_side
         ),
         $sformatf(
-            "%h %h %h %h %h %h %h %h %h %h",
+            "%h %h %h %h %h %h %h %h %h %h %h",
             done,
             done_chain,
             flag_lt,
@@ -152,6 +154,7 @@ module lkb_fadd_trace (
             vec_high,
             alarm_valid,
             alarm,
+            alarm_one,
             op_commit
         )
       };
@@ -209,5 +212,6 @@ bind lkb_top lkb_fadd_trace u_fadd_trace (
     .vec_high   (u_fadd.vec_high),
     .alarm_valid(u_fadd.alarm_valid),
     .alarm      (u_fadd.alarm),
+    .alarm_one  (u_fadd.alarm_one),
     .op_commit  (op_commit)
 );
