@@ -245,32 +245,35 @@ Reduced top level (``make synth-reduced``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (4)               246,992    +153.0            0  ring buffer count into
+lkb_mmpe (4)               246,384     +20.7            0  ring buffer count into
                                                            ``a_par_reg`` of PE 0
-lkb_mmarray, own            29,857    +899.0            0  ``iters_reg`` of a schedule to
-                                                           ``alarm``
-lkb_resid                   58,897    +386.4            0  ``opc_reg`` of lkb_fadd to the
+lkb_mmarray, own            29,921    +720.9            0  ``mask_reg`` to ``len_a_reg`` of
+                                                           schedule 0
+lkb_resid                   59,494    +470.3            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_opmem                   14,104    +525.1            0  ``mask_reg`` of the array to
-                                                           ``code_reg`` of HB
-lkb_seq                     13,600    +302.9            0  held job state to ``ck0_par_reg``
-lkb_regs                    13,206    +359.2            0  ``mask_reg`` of the array to the
+lkb_opmem                   14,154    +456.7            0  ``mask_reg`` of the array to
+                                                           ``code_reg`` of a bank
+lkb_seq                     16,478    +194.8            0  ``state_reg`` to the SECDED job
+                                                           word
+lkb_regs                    13,206    +279.1            0  ``mask_reg`` of the array to the
                                                            AXI4 window
-lkb_fadd                    12,224    +449.0            0  ``state_reg`` to ``eq_acc_reg``
-lkb_fmgr                    12,408    +942.7            0  ``mask_reg`` of the array to
+lkb_fadd                    12,162    +350.7            0  ``state_reg`` to ``eq_acc_reg``
+lkb_fmgr                    12,898    +666.2            0  ``state_reg`` of lkb_seq to
                                                            ``event_pe_reg``
 Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                      401,288    +153.0            0
+Total                      404,697     +20.7            0
 =====================  ===========  ========  ===========  =====================================
 
-The lkb_mmarray row includes its two schedules (``lkb_mmsched``, 9,830 and
-9,827 cells) and the four slot bypasses (711 cells each). All 25,138
-endpoints meet timing. No path crosses more than one PE, and the pass start
-reaches every PE from registers of the schedule. The SRAM macros have room:
-1,078.0 ps on the worst path out of a macro and 1,825.5 ps on the worst path
-into one. All 55 rows of the netlist check pass. Before the pass start was
-decoded a cycle ahead, the same build missed by 133.7 ps at seven PE
-endpoints, all from the schedule's cycle compare.
+All 25,432 endpoints meet timing, and every row of the netlist check passes,
+the lkb_seq copies added with its hardening included. The SRAM macros have
+room: 1,096.1 ps on the worst path out of a macro and 1,825.5 ps on the worst
+path into one. This run is of the RTL with the retry of one chain and the
+lkb_seq hardening. The PE path's slack moves between runs although the PE's
+RTL is the same: earlier runs of nearly the same RTL gave +153.0 ps, and one
+gave -66.1 ps on the same path family, because Yosys's generated names change
+and the PE then maps differently (61,086 against 61,330 cells). Before the
+pass start was decoded a cycle ahead, the same build missed by 133.7 ps at
+seven PE endpoints, all from the schedule's cycle compare.
 
 Full design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -301,8 +304,8 @@ Of 83,293 endpoints 2 fail, with a total negative slack of 22.8 ps, both in
 PE 0. The path starts at a register of the array's ring buffer control,
 crosses its six-level buffer tree and the head multiplexer into PE 0, and
 ends after the PE's resolve adder in the parity of its first output word.
-The same path has +153.0 ps in the reduced build, whose ring buffer holds
-far fewer words. Both retirement modes give the plain run's worst slack. The
+The same path has +20.7 ps in the reduced build's last run, whose ring
+buffer holds far fewer words. Both retirement modes give the plain run's worst slack. The
 SRAM macros have room: 1,122.8 ps on the worst path out of a macro and
 1,825.5 ps on the worst path into one. Synthesis and timing took 16 minutes.
 All 55 rows of the netlist check pass.

@@ -140,7 +140,7 @@ Stuck-at detection coverage, lkb_fadd      19.59%           99%         ``detect
 Transient recovery of alarmed RSA-2048     see below        95%         ``campaign-recovery``
 lkb_fadd alone, worst slack at 480 MHz     +126.7 ps        0           ``synth-fadd``
 One PE alone, worst slack at 480 MHz       +241.5 ps        0           ``synth-pe``
-Reduced top level, worst slack at 480 MHz  +153.0 ps        0           ``synth-reduced``
+Reduced top level, worst slack at 480 MHz  +20.7 ps         0           ``synth-reduced``
 Whole design, worst slack at 480 MHz       -12.2 ps         0           ``synth``
 =========================================  ===============  ==========  ====================
 
@@ -154,9 +154,9 @@ cycles through both multiplications of a pair, on both chains. An alarm that
 names one chain retries that chain alone; any other alarm still flushes and
 retries both (see the known issues).
 
-The synthesis figures were measured on the RTL before the retry of one chain
-and the lkb_seq hardening, except ``synth-fadd``; the known issues give the
-reduced build's result on the current RTL.
+``synth-reduced`` and ``synth-fadd`` were run on the current RTL. ``synth``
+and ``synth-pe`` were not run again after the retry of one chain and the
+lkb_seq hardening; the PE's RTL has not changed since.
 
 Detection coverage
 ------------------
@@ -291,8 +291,13 @@ not built yet, or a weakness found by a probe or by reasoning.
 - Timing is not closed at full size: ``make synth`` misses 480 MHz by
   12.2 ps at two endpoints of PE 0, on the path from the ring buffer's
   fall-through select into PE 0's resolve adder (``doc/synthesis.rst``). This
-  is the best of the two full-size runs made on this RTL; the reduced build
-  (``make synth-reduced``) meets timing with +153.0 ps.
+  is the best of the two full-size runs made before the retry of one chain,
+  and the full size has not been synthesized since. The reduced build
+  (``make synth-reduced``) meets timing with +20.7 ps on the current RTL, on a
+  path of the same family (ring buffer count into PE 0's ``a_par_reg``). Its
+  slack moves between runs of slightly different RTL, from -66.1 ps to
+  +153.0 ps, because the PE maps differently from run to run, so the margin
+  there is not reliable.
 - One PE synthesizes to about 61,600 cells, so the 32 PEs are about
   2 million cells against the architecture's estimate of about 300,000 for
   the whole array. The kept checker of the product tree (28,024 cells) is

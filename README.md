@@ -104,7 +104,7 @@ equivalence only (`make formal`, outside CI).
 | Stuck-at detection coverage, one PE (partial list) | 99.13% | 99% | `make detect-pe` |
 | Stuck-at detection coverage, lkb_fadd | 19.59% (missed) | 99% | `make detect-fadd` |
 | One PE alone, worst slack at 480 MHz, slow corner, before placement | +241.5 ps | 0 | `make synth-pe` |
-| Reduced top level (4 PEs), worst slack at 480 MHz | +153.0 ps | 0 | `make synth-reduced` |
+| Reduced top level (4 PEs), worst slack at 480 MHz | +20.7 ps | 0 | `make synth-reduced` |
 | Whole design, worst slack at 480 MHz | -12.2 ps at 2 endpoints (missed) | 0 | `make synth` |
 | Whole design, cells | 2,184,297 | | `make synth` |
 
