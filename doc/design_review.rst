@@ -107,8 +107,12 @@ Architecture review
      - 2,000 RSA-2048 jobs of about 300,000 cycles cannot run in the CI budget.
      - Medium
      - The recovery campaign is its own make target, restarting each run from
-       a saved model snapshot near its flip. CI runs a small sample.
-     - Not built yet.
+       a snapshot of the fault-free simulation at its flip, taken by
+       ``fork()`` because Verilator's ``--savable`` refuses ``--timing`` and
+       class objects. A run ends early once its state digest matches the
+       fault-free run at two successive commits. CI runs a small sample.
+     - ``make campaign-recovery`` (outside CI) and
+       ``campaign-recovery-sample`` in CI.
    * - 11
      - A reduced layout build with flops for memories passes 40,000 cells and
        never times the SRAM path.
