@@ -135,9 +135,10 @@ Retry of a pair after a full flush,        about 237        226         ``test-d
 s = 32                                     cycles
 Retry of a pair after a full flush,        about 441        328         ``test-datapath-full``
 s = 64                                     cycles
-Stuck-at detection coverage, one PE        99.13%, partial  99%         ``detect-pe``
-Stuck-at detection coverage, lkb_fadd      19.59%           99%         ``detect-fadd``
-Transient recovery of alarmed RSA-2048     see below        95%         ``campaign-recovery``
+Stuck-at detection coverage, one PE        99.14%           99%         ``detect-pe``
+Stuck-at detection coverage, lkb_fadd      19.47% (missed)  99%         ``detect-fadd``
+Transient recovery of alarmed RSA-2048     229 of 229,      95%         ``campaign-recovery``
+                                           partial
 lkb_fadd alone, worst slack at 480 MHz     +126.7 ps        0           ``synth-fadd``
 One PE alone, worst slack at 480 MHz       +241.5 ps        0           ``synth-pe``
 Reduced top level, worst slack at 480 MHz  +20.7 ps         0           ``synth-reduced``
@@ -157,6 +158,84 @@ retries both (see the known issues).
 ``synth-reduced`` and ``synth-fadd`` were run on the current RTL. ``synth``
 and ``synth-pe`` were not run again after the retry of one chain and the
 lkb_seq hardening; the PE's RTL has not changed since.
+
+Recovery campaign
+-----------------
+
+``make campaign-recovery`` flips 2,000 single bits of lkb_top state during
+RSA-2048 CRT jobs and checks that the jobs finish correctly by retry. Each
+flipped run starts from a snapshot of the fault-free simulation at its flip
+cycle, never from reset. We take the snapshot with ``fork()`` from a DPI-C
+call, so the child is an exact copy of the model, the testbench objects and
+their coroutines, and only the child gets the flip. Verilator's ``--savable``
+could not be used, because it refuses ``--timing`` and models with class
+objects.
+
+The flip targets are every state bit of four groups, listed from the
+elaborated design by ``dv/campaign/gen_state.py`` at build time:
+
+===============  ==========  ================================================
+Group            Bits        Registers
+===============  ==========  ================================================
+array            37,122      lkb_mmarray except the two groups below
+accumulator      21,760      each PE's product register, carried high part
+                             and lkb_mmpe_acc
+residue          15,640      lkb_resid and the PE residue checks
+sequencer        1,466       lkb_seq
+===============  ==========  ================================================
+
+Each group gets 500 flips, uniform over its bits and over the cycles of the
+job, spread evenly over four jobs: keys ``2048_a`` and ``2048_b``, each with
+two blinded exponents and messages. A fault-free run of each job first
+records a digest of the design state at every commit. The digest covers
+every SRAM row, lkb_seq except its cycle counters, lkb_opmem except its ECC
+counters, lkb_fmgr except the error log, the alarm and retry bookkeeping and
+the abort counter, and the slot tags, context residues, phase bits and
+retirement state. A flipped run counts as finished correctly when its digest
+equals the fault-free one at two successive commits, whatever the shift in
+time, after every operation in flight at the flip has committed. The shift
+is the cost of the retry. A run that does not converge within 20 commits
+waits until the fault-free job has ended and then runs to the end of its own
+job, where the scoreboard classifies it: correct result, FAULT or VERIFY with
+the output slot closed, wrong release, or hang (no completion within 1.5
+times the fault-free length). Every 45th converged run is also carried to the
+end to check the shortcut.
+
+The last run, on the current RTL, was stopped before every run had finished
+(known issues). At the stop, 1,802 of the 2,000 runs were classified:
+
+===========  =====  =========  =========  =====  =====  ====  ==========
+Group        Flips  No effect  Recovered  Fault  Wrong  Hang  Unfinished
+===========  =====  =========  =========  =====  =====  ====  ==========
+array        500    399        63         0      0      0     38
+accumulator  500    445        28         0      0      0     27
+residue      500    414        21         0      0      0     65
+sequencer    500    315        117        0      0      0     68
+All          2,000  1,573      229        0      0      0     198
+===========  =====  =========  =========  =====  =====  ====  ==========
+
+Every classified run that raised an alarm recovered (229 of 229, target 95%),
+and no run released a wrong output or hung. The retry cost had a median of
+82 cycles and a maximum of 234 over the 157 recovered runs that converged.
+The one run over the limit of 226 (a flip of the array's ``slot_chain_reg``)
+raised ARR_CTL, which flushes both multiplications in flight. 18 converged
+runs were carried to the end, and all ended correctly. Most unfinished runs
+are retries of one chain: the retried chain runs behind its fault-free
+timing, the two chains pair up differently from then on, and the digest
+never matches again before the end of the job.
+
+An earlier run, on the RTL before the lkb_seq hardening and the retry of one
+chain, classified 1,864 runs before it was stopped. Of its 342 alarmed runs,
+327 recovered (95.6%). Ten flips of the destination field of the prepared
+descriptor ended in FAULT after two retries, five flips of the accumulator
+choice, the descriptor and the verification flag ended in VERIFY, and one
+flip of the exponent reader's issue count hung the job with no alarm. The
+hardening covers each of these registers now, and none of the classified
+runs of the last campaign ended that way.
+
+CI runs ``make campaign-recovery-sample``: one 512-bit job of the reduced
+build with 10 flips per group. It fails on a wrong release, a hang or a run
+that cannot be classified.
 
 Detection coverage
 ------------------
@@ -192,21 +271,23 @@ a corruption that only they would catch counts as missed.
 The PE is PE 16 of the full-size array, recorded in test ``detect`` (six
 MONTMUL jobs at random lengths, two of them putting the fix pass in PE 16,
 and one MODEXP, 16,373 cycles). Its netlist has 390,868 faults, 306,012 after
-collapsing. The first 257,851 of them in random order gave 99.13% coverage
-(58,600 detected, 512 missed, 68,618 with no effect and 130,121 alarm only).
-Most misses are on the fix-pass quotient register ``qf_data`` and on the
-valid flags of the links, results and quotients, whose checks lie outside the
-PE. The whole list has not finished on this RTL (known issues).
+collapsing, and the coverage is 99.14%, which meets the target: 69,378
+detected, 601 missed, 81,676 with no effect (518 of them on pins with no path
+to an output or a flop) and 154,357 alarm only. The run took 32 minutes on
+three cores. Most misses are on the fix-pass quotient register ``qf_data``
+and on the valid flags of the links, results and quotients, whose checks lie
+outside the PE.
 
 lkb_fadd (12,350 cells) is recorded in test ``detect_fadd``: MONTMULs on
 random moduli and an RSA_CRT job, 10,682 cycles covering every opcode that
-jobs issue. Of 81,110 faults (65,478 after collapsing), 2,550 are detected,
-10,469 missed, 22,363 have no effect and 30,096 alarm only, so coverage is
-19.59% against the target of 99%. Counting the faults that alarm before they
-corrupt as detected gives 58.41%, still far short. The misses lie in the
-write path after the lane compare (4,491), the next-value logic of the
-guarded control registers (3,810), the read requests (1,157) and the N'
-operand registers (833); each is printed in ``build/detect/fadd.report``.
+jobs issue. Of 80,560 faults (64,870 after collapsing), 2,539 are detected,
+10,502 missed, 21,945 have no effect and 29,884 alarm only, so coverage is
+19.47% against the target of 99%. An earlier run on the RTL before
+``alarm_one`` gave 19.59%, and 58.41% when the faults that alarm before they
+corrupt were counted as detected, still far short. The misses lie in the
+write path after the lane compare, the next-value logic of the guarded
+control registers, the read requests and the N' operand registers; each is
+printed in ``build/detect/fadd.report``.
 
 CI runs ``make detect-sample``, 300 faults of each unit drawn with a fixed
 seed. The PE sample meets the target. The lkb_fadd sample misses it and is
@@ -260,18 +341,30 @@ not built yet, or a weakness found by a probe or by reasoning.
   ``retry_one`` low, so the release checks do not cover a retry of one chain.
   A rollback that arrives while a re-issue is pending, and two errors of
   different chains in one cycle, are covered by reasoning only.
-- The stuck-at detection coverage of lkb_fadd is 19.59% against the
-  specification's 99% (``make detect-fadd``), 58.41% if faults that alarm
-  before they corrupt are counted. The write path after the lane compare,
-  the next-value logic of the guarded control, the read requests and the N'
-  operand registers have no check inside lkb_fadd. The figure was measured
-  before lkb_fadd gained its ``alarm_one`` output.
-- The detection coverage of the PE (99.13%) comes from 257,851 of its 306,012
-  collapsed faults; the whole list has not finished on this RTL
-  (``make detect-pe``). Inside the PE, ``qf_data_reg`` has no parity, the
-  valid flags and ``u_ctl.emit_words_reg`` have no check, ``u_ctl.words`` is
-  an input of the duplicate control so the duplicate cannot see a fault on
-  it, and link word 0 to the next PE has no parity check.
+- The stuck-at detection coverage of lkb_fadd is 19.47% against the
+  specification's 99% (``make detect-fadd``), and about 58% if faults that
+  alarm before they corrupt are counted. The write path after the lane
+  compare, the next-value logic of the guarded control, the read requests
+  and the N' operand registers have no check inside lkb_fadd. lkb_resid's
+  write-path residue and slot tags catch part of these outside the unit and
+  are not credited; lkb_resid taps only ``wr_data`` and ``wr_side``, so a
+  wrong ``wr_row`` or ``wr_bank`` is caught only by a later read's slot tag.
+  The guard predicts its parity from the next values, so a fault in the logic
+  that computes them goes unseen, and ``ninv_lo_reg`` and ``ninv_hi_reg`` sit
+  outside the guard.
+- The PE meets the detection target (99.14%), but 601 faults are missed.
+  Inside the PE, ``qf_data_reg`` has no parity, the valid flags and
+  ``u_ctl.emit_words_reg`` have no check, ``u_ctl.words`` is an input of the
+  duplicate control so the duplicate cannot see a fault on it, and link word
+  0 to the next PE has no parity check. The PE trace has no retired
+  neighbour.
+- ``make campaign-recovery`` does not finish in a working session. Runs
+  retried on one chain never match the fault-free digest again and run to
+  the end of the job, about two minutes each, so the last run on the current
+  RTL was stopped with 1,802 of 2,000 runs classified and its target check
+  not passed. The digest leaves out the datapath units' state and relies on
+  convergence at two successive commits after every operation in flight has
+  committed, checked by carrying every 45th converged run to the end.
 - ``make detect-sample`` adds about 5 minutes of wall time to CI because it
   synthesizes the PE and lkb_fadd.
 - ``test-seq`` fails at seeds 3, 4, 5 and 9 (not the CI seeds 7 and 11) in

@@ -81,10 +81,12 @@ Fault campaigns, outside CI with a small sample of each in CI:
 
 - `make campaign-recovery` flips 2,000 single bits of array, accumulator,
   residue and sequencer state during RSA-2048 jobs, each run forked from the
-  fault-free simulation at its flip.
+  fault-free simulation at its flip. Its last run was stopped with 1,802 runs
+  classified: all 229 alarmed runs recovered and none released a wrong
+  output, but the whole campaign has not finished.
 - `make detect` measures stuck-at detection coverage of one synthesized PE
-  and of lkb_fadd with kyupy. The PE meets the 99% target on the part of its
-  fault list run so far; lkb_fadd misses it (`doc/verification.rst`).
+  and of lkb_fadd with kyupy. The PE meets the 99% target; lkb_fadd misses
+  it (`doc/verification.rst`).
 
 Not built yet: line and branch coverage, layout and the gate-level check.
 SymbiYosys proofs cover the job queue, release gating and one mutant's
@@ -101,8 +103,9 @@ equivalence only (`make formal`, outside CI).
 | RSA-2048 CRT signature, one PE retired | 335,427 cycles | 720,000 | `make test-top-perf` |
 | RSA-4096 CRT signature, one PE retired | 1,210,619 cycles | 2,900,000 | `make test-top-perf` |
 | Retry of one chain of a pair, s = 32 and s = 64 | 129 and 231 cycles | 226 and 328 | `make test-datapath-full` |
-| Stuck-at detection coverage, one PE (partial list) | 99.13% | 99% | `make detect-pe` |
-| Stuck-at detection coverage, lkb_fadd | 19.59% (missed) | 99% | `make detect-fadd` |
+| Transient recovery after an alarm, RSA-2048 (1,802 of 2,000 runs classified) | 229 of 229 | 95% | `make campaign-recovery` |
+| Stuck-at detection coverage, one PE | 99.14% | 99% | `make detect-pe` |
+| Stuck-at detection coverage, lkb_fadd | 19.47% (missed) | 99% | `make detect-fadd` |
 | One PE alone, worst slack at 480 MHz, slow corner, before placement | +241.5 ps | 0 | `make synth-pe` |
 | Reduced top level (4 PEs), worst slack at 480 MHz | +20.7 ps | 0 | `make synth-reduced` |
 | Whole design, worst slack at 480 MHz | -12.2 ps at 2 endpoints (missed) | 0 | `make synth` |
