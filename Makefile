@@ -33,8 +33,10 @@ CI_FIRST :=
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
+-include dv/campaign/campaign.mk
 -include syn/syn.mk
 -include scripts/mutants.mk
+-include dv/detect/detect.mk
 
 .PHONY: all lint test elab synth clean
 

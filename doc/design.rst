@@ -272,6 +272,13 @@ lkb_fmgr then pulses ``op_retry``, and lkb_seq issues the same operation again
 from its sources, or ``op_abort`` to end the job with a fault status. The flags
 of CMP, SUB and ADD are valid from ``done`` until the next issue.
 
+With two multiplications in flight, an alarm that names one chain only is
+handled without ``dp_flush``. That chain's multiplication runs on to its
+``op_end``, which is not committed, and lkb_fmgr then pulses ``op_retry`` with
+``retry_one`` and ``commit_chain`` naming the chain. lkb_seq issues that
+operation again and leaves the other one in flight. Commits still come in
+issue order (see the fault manager section below).
+
 Montgomery algorithm
 --------------------
 
@@ -617,15 +624,39 @@ synthesis cannot merge the two, and compared every cycle.
 Flush
 ~~~~~
 
-``dp_flush`` is one signal for every datapath unit and drops both operations,
-because lkb_fadd and lkb_resid hold state of both chains and one flush keeps
-their recovery simple. lkb_fmgr then retries both. The datapath is idle five
-cycles after the flush, and the retry of a pair then costs one pair time: 232
-cycles for s = 32 and 436 for s = 64 (``make test-datapath-full``). The
-specification allows one multiplication plus 100 cycles per retry, 226 and 328
-cycles, so a retry with both chains in flight goes over that limit, by about 10
-cycles at s = 32 and 110 at s = 64. A retry with one operation in flight stays
-within it.
+``dp_flush`` is one signal for every datapath unit and drops both operations.
+The datapath is idle five cycles after it. lkb_fmgr uses it for every alarm
+that cannot be tied to one chain and for any alarm with one operation in
+flight.
+
+An alarm of one chain while both chains are in flight does not flush. The
+array keeps running the failing multiplication to its end and lkb_fmgr drops
+its result, so no unit needs a flush of one chain: the passes, ring-buffer
+words, fix pass, pending result words, residue sums and tag reads of that
+operation all finish as usual, and the next issue of the chain starts them
+afresh. Its result is written to its D slot, which no operation in flight
+reads, and the tag of D is not written because it does not commit.
+
+Dropping a multiplication at its end costs no more than dropping it at once
+in the worst case, because the worst alarm comes at the end of the operation
+anyway. At s = 32, for example, the second multiplication of a pair ends
+about 232 cycles after the first issue. An alarm at its last word drops it
+there, and the retry runs alone for one multiplication (126 cycles) plus the
+decision and the issue, so the pair commits about 130 cycles late against
+the 226 cycles that the specification allows. An alarm in the first
+multiplication lets the second one run on, and the retry follows it into the
+ring as the second of a new pair, about 107 cycles after it started. The
+worst cases measured by ``chainretry`` (``make test-datapath-full``) are
+given in ``verification.rst``.
+
+The array ties an alarm to one chain with ``alarm_one``. It is set only when
+every error of the cycle is a PE error (PE_CSA, PE_REG, PE_QADD, PE_PASS)
+from PEs that ran a pass of the named chain in the two cycles before, and no
+ring, feed, fix-bus or control error is present. The errors report on those
+two cycles, and a PE between passes forwards operand words of either chain
+under the chain of its last pass, so an error there is not tied to a chain.
+Because one alarm record is sent per cycle, the flag also covers the errors
+that lost the priority selection.
 
 Vector unit (lkb_fadd)
 ----------------------
@@ -655,6 +686,11 @@ Either failure raises ``FADD`` naming the current word. CMP writes nothing,
 so it has no residue check, and this second derivation of its flags is what
 covers it. Note that a flip of the phase bit is detected but not repaired: the
 unit then reads on the wrong phase until reset, and the job ends in an abort.
+
+A lane mismatch or a parity error of one result word belongs to the chain of
+that word, and lkb_fadd sets ``alarm_one`` with such an alarm. The guard, the
+N' engines, a pending-result clash and the extra-word and zero checks come
+from control that both chains share, and their alarms never set it.
 
 For the residue prediction in lkb_resid, lkb_fadd reports two values that are
 valid from ``done`` until the next issue:
@@ -739,6 +775,11 @@ the slot whose tag failed). The detail field of ``RES_MUL`` gives the reason
 in bits 15:12 (1 product identity, 2 vector prediction, 3 write path) and the
 slot in bits 5:0.
 
+``alarm_one`` is set with a ``RES_MUL`` alarm when no tag check failed in the
+same cycle, because the end check belongs to the operation that just ended. A
+tag mismatch can come from a bank or address select that both chains use, so
+``RES_TAG`` never sets it.
+
 The 64 valid bits of the slot tags share one extended Hamming word (64 data
 and 8 check bits) that is decoded every cycle. Readers get the corrected bits,
 and a single error is written back in the next cycle. A double error makes
@@ -810,6 +851,53 @@ The sequence of operations depends only on the public lengths: every window
 multiplies, even by table[0], and the shorter of dp and dq is padded to the
 longer's window count.
 
+Working slots
+~~~~~~~~~~~~~
+
+Each chain keeps its running value, the accumulator, in one slot of its own
+pair of working slots: slots 0 (W0) and 4 (W1) for chain 0, and slots 8 (W2)
+and 12 (W3) for chain 1. An operation that takes the accumulator and writes
+its chain's pair writes the other slot of the pair, and that slot then holds
+the accumulator. A result therefore never lands on its own source, and a
+retry finds the source in place. An operation that takes the accumulator and
+writes anywhere else (a table entry, K1, R mod N, slot 12 in MODEXP) leaves
+it where it is. While a chain has an accumulator, a read of a slot of its
+pair reads the accumulator or a side result (below). In the step templates the two slots are the
+operand codes ``ACC`` and ``NXT``, and ``lkb_seq_step`` holds the choice of
+each chain (``acc0_reg``, ``acc1_reg``).
+
+The accumulator is placed at the start of each phase:
+
+===============================================  ==============================
+Phase start                                      Accumulator
+===============================================  ==============================
+POW2 of 2^(bitlen-1) in a setup                  Slot 8c of the setup's chain c
+MM into the Montgomery domain of the MODEXP      Slot 0
+base, and of S in the verification
+MM into the Montgomery domain of m mod p and     Slot 4 (chain 0) and slot 12
+m mod q                                          (chain 1)
+Window loop                                      The R slot of the context, so
+                                                 the first squaring writes slot
+                                                 8c
+===============================================  ==============================
+
+For example, MODEXP brings the base into slot 0 and copies it to table entry
+1. The MM for entry 2 then writes slot 4, the one for entry 3 writes slot 0,
+and so on. The window loop starts again from R mod N in slot 57, and its first
+squaring writes slot 0.
+
+Two results of Garner do not move the accumulator: m_q mod p, which chain 1
+reduces in context p, and m_p - m_q (the MSUB). In general an MSUB, and an
+operation in a context that its chain does not own (chain 0 owns N and p,
+chain 1 owns q), write the other slot of the pair as a side result and leave
+the accumulator in place, and the next operations read the side result there.
+An MM, DBL or NORM that writes a pair slot while the pair's chain has an
+accumulator always takes that accumulator. A vector operation that writes a
+pair slot without taking the accumulator ends the phase of the chain that owns
+the pair, and the program then names fixed slots until that chain's next phase
+start. MONTMUL and the joining of R^2 mod N in RSA_CRT work on fixed slots
+only.
+
 Issue
 ~~~~~
 
@@ -852,6 +940,16 @@ of the datapath is all committed and becomes the restart point. On
 issues again from the oldest. With a window active it first reads the current
 rows again in line.
 
+A retry of one chain (``op_retry`` with ``retry_one``) restores nothing. The
+descriptor of each operation in flight is kept with a parity bit beside its
+checkpoint, and lkb_seq issues the named chain's descriptor again as soon as
+the datapath is ready, before any new operation. The step engine stays where
+it is and the other operation stays in flight. A parity error in the saved
+descriptor raises SEQ reason 6, and a retry of one chain that names no
+operation in flight raises reason 7, after which lkb_fmgr flushes and rolls
+back as usual. The commits still come in issue order, so the checkpoints keep
+their meaning.
+
 Release
 ~~~~~~~
 
@@ -881,35 +979,83 @@ Protection
 ~~~~~~~~~~
 
 Job state that is written once per job is held under SECDED in
-``lkb_seq_hold`` words: the tag, key slot, I/O slot and job opcode, the four
-bit lengths, the word and window counts, the doubling counts, the validity
-and the expected operation count. The count of committed operations is held
+``lkb_seq_hold`` words: the four bit lengths, the word and window counts, the
+doubling counts, the validity and the expected operation count. The job's
+identity (tag, key slot, I/O slot and job opcode) shares one word with the
+completion status and the failed-verification flag, and that word is written
+again whenever the status changes. The count of committed operations is held
 the same way and re-encoded at every commit. A single flipped bit is corrected
 on read and the corrected word is written back in the next cycle, so the job
 goes on unchanged. Two flipped bits in one word raise a SEQ alarm in every
 cycle, so the retries fail and the job ends with a fault status.
 
+The identity word also has a complemented copy (``u_job_mirror``), which
+follows every write of the word and stops while the word reads as a double
+error. Every user of the word then reads the copy, so a job that loses its
+identity word still ends with FAULT under its own tag, clears its own output
+slot, and issues nothing that names another job's slots before it halts.
+
 The step state is checked by copies in other encodings, kept in their own
-instances so that synthesis cannot merge them:
+instances or held inverted so that synthesis cannot merge them:
 
-==========================  ======================================================
-Copy                        Check
-==========================  ======================================================
-``lkb_seq_twin``            Program counter, doubling, table and window counters
-                            held inverted and counted the other way, with their own
-                            microcode port addressed by the inverted counter. Both
-                            counters and both microcode words are compared every
-                            cycle.
-``u_win_a``, ``u_win_b``    Two window decoders with their own rows and counters,
-                            compared while a window is active and its rows are in.
-``inflight_b_reg``          The count of operations in flight, held inverted.
-``state_reg``               State codes at Hamming distance 3 or more, kept as
-                            written (``fsm_encoding`` none).
-==========================  ======================================================
+================================  ==================================================
+Copy                              Check
+================================  ==================================================
+``lkb_seq_twin``                  Program counter, doubling, table and window
+                                  counters held inverted and counted the other way,
+                                  with their own microcode port addressed by the
+                                  inverted counter. Both counters and both microcode
+                                  words are compared every cycle.
+``u_frame_mirror``                The frame of the running step: return address,
+                                  subroutine context, working slot of each chain,
+                                  window mode and window-active flag, held inverted
+                                  in ``lkb_seq_mirror`` and compared every cycle.
+                                  The twin takes the return address and the context
+                                  from the frame, so it cannot see them flip.
+``u_win_a``, ``u_win_b``          Two window decoders with their own rows and
+                                  counters, compared while a window is active and
+                                  its rows are in. The reads for the second decoder
+                                  take the kind and row index from a complemented
+                                  copy in ``lkb_seq_exp``.
+``desc_bad_reg``                  The prepared descriptor against the one the step
+                                  engine presents, which holds still until the
+                                  issue. The compare is registered, so an operation
+                                  issued in the cycle of a flip is flushed by the
+                                  alarm one cycle later.
+``inflight_b_reg``                The count of operations in flight, held inverted.
+``fl_veri_b_reg``, ``eq_b_reg``   The verification flag of each operation in flight
+                                  and the captured ``flag_eq``, held inverted and
+                                  compared while an operation is in flight. A
+                                  mismatch raises SEQ instead of VERIFY, because a
+                                  VERIFY ending is never rolled back.
+``state_reg``                     State codes at Hamming distance 3 or more, kept
+                                  as written (``fsm_encoding`` none).
+================================  ==================================================
 
-The working-slot choice, the subroutine context and the window mode are not
-duplicated. A flip there names a wrong slot or context, which the slot tags
-and residue checks catch, and the rollback restores them from the checkpoint.
+Every check but the checkpoint parity is evaluated while the job runs (states
+PREP, ISSUE and EREAD). A mismatch raises SEQ, and the retry of lkb_fmgr
+restores the step state from the checkpoint, which holds the whole frame and
+all the counters, and writes both copies from the restored values. For
+example, a flip of bit 2 of the chain 0 working slot in the window loop of a
+MODEXP would otherwise make the next squaring read the other slot of the
+ping-pong pair, whose tag is valid, and give a wrong result with no alarm.
+With the frame copy the flip raises SEQ with reason 9 in the next cycle, the
+operations in flight are flushed and issued again from the checkpoint, and
+the job ends with the right result.
+
+A state code with one flipped bit is one bit away from exactly one valid
+code, because the codes are at distance 3. Where no operation can be rolled
+back (IDLE, CHK, CLEAR, CLRW, OPEN and DONE) lkb_seq goes to that code in the
+next cycle instead of raising SEQ, because lkb_fmgr answers an alarm outside a
+job with a flush alone, and lkb_seq would then stay halted. The step of that
+state is one cycle late, so a completion may be pushed a cycle later. In PREP,
+ISSUE, EREAD and HALT a flip still raises SEQ, because a commit, retry or abort
+arriving in that cycle would otherwise be lost.
+
+The exponent reader counts its requests but not its returns. It is busy while
+requests are pending or in its return pipeline, so a flipped counter bit can
+cost some extra reads or lose a row, which the decoder compare then finds,
+but it cannot leave the reader busy for good.
 
 The SEQ alarm's detail field gives the reason in bits 15:12 and the program
 step in bits 6:0:
@@ -917,15 +1063,59 @@ step in bits 6:0:
 ======  ===============================================================
 Reason  Cause
 ======  ===============================================================
-1       Counter copies differ, or the count of operations in flight
-2       Two flipped bits in a held word (lengths, identity, operation count)
+1       Counter copies differ, the count of operations in flight, or
+        the verification flags
+2       Two flipped bits in a held word (lengths, identity and status,
+        operation count)
 3       Window decoders differ
 4       Invalid state code
 5       Operation count at the end of the program
-6       Checkpoint parity on a rollback
-7       Commit chain differs from the oldest operation in flight
+6       Checkpoint parity on a rollback, or the parity of the saved
+        descriptor on a retry of one chain
+7       Commit chain differs from the oldest operation in flight, or a
+        retry of one chain names no operation in flight
 8       Microcode words differ
+9       Frame copies differ
+10      Prepared descriptor differs from the step engine
 ======  ===============================================================
+
+One flipped bit in any lkb_seq register has the outcome below. The tests
+that flip each protected register are ``seq_frame``, ``seq_job``,
+``seq_issue`` and ``seq_state`` of ``make test-top-fault``.
+
+======================================  ==============================================
+Register                                Outcome of one flipped bit
+======================================  ==============================================
+``state_reg``                           SEQ (4) and rollback in PREP, ISSUE, EREAD
+                                        and HALT. Put right silently in the other
+                                        states, one cycle late.
+``pc_reg``, ``dbl_reg``, ``tab_reg``,   SEQ (1 or 8), rollback
+``win_reg`` and their twin copies
+Frame registers and their copy          SEQ (9), rollback
+``desc_reg``                            SEQ (10) if it lands before the issue,
+                                        rollback. No effect after the issue.
+``inflight_reg``, ``inflight_b_reg``    SEQ (1), rollback
+``fl_veri_reg``, ``eq_reg`` and         SEQ (1), rollback
+their copies
+``fl_chain_reg``                        SEQ (7) at the commit, rollback
+Held words, the identity copy           Corrected in place, no alarm
+Window rows, the reader's kind and      SEQ (3) when a digit in use differs,
+row index and their copies              rollback and the rows read again
+Reader counters and return pipeline     Extra reads of the same row, or a lost row
+                                        that the decoders then disagree on
+``ck0_reg``, ``ck1_reg`` and parity     No effect unless a rollback uses the
+                                        checkpoint before the next commit writes it.
+                                        Then SEQ (6), and the job ends with FAULT.
+``fl_mm_reg``, ``fl_hb_reg``,           Not checked. Can let an MM join, or an
+``fl_dst0_reg``, ``fl_dst1_reg``        exponent read start, where the rules forbid
+                                        it, or hold one back.
+``al_valid_reg``, ``al_reg``            A spurious alarm, recovered by its retry
+``phase_reg``                           Later jobs start one cycle later
+``cyc_reg``, ``mc0_reg``, ``mc1_reg``,  A wrong cycle count in the completion or in
+``mcv_reg``, ``mcy_reg``                the multiplication counter, nothing else
+``clr_seen_reg``, ``step_reg`` of       No effect
+``lkb_seq_len``
+======================================  ==============================================
 
 Fault manager (lkb_fmgr)
 ------------------------
@@ -934,6 +1124,8 @@ Fault manager (lkb_fmgr)
 Event                             Action
 ================================  ======================================================
 Alarm during an operation         Flush, then retry the operation; at most two retries
+Alarm of one chain, two in        Drop that chain's operation at its end and retry it
+flight                            alone (below); the other chain runs on
 First retry alarms at the same    Retire that PE before the second retry (at most four,
 PE and word as the original       at most P-1 in small builds)
 Third failure, or a PE failure    Abort the job with status FAULT
@@ -947,6 +1139,37 @@ Zeroize command or lock           Stop lkb_seq, cancel the running and queued jo
 
 Only the PE sources can retire a PE. Every alarm and every action goes into
 the 16-entry error log.
+
+Retry of one chain
+~~~~~~~~~~~~~~~~~~
+
+When both chains have a multiplication in flight and every alarm of a cycle
+names the same chain with its source's ``alarm_one`` set (``arr_alarm_one``,
+``fadd_alarm_one``, ``resid_alarm_one``), lkb_fmgr opens a chain flush
+(``ST_CHAIN``) instead of pulsing ``dp_flush``. The failing operation runs on
+to its ``op_end``, which is not committed, and further alarms of that chain
+until then join the event. The other chain runs on and commits. When the
+dropped operation has ended, lkb_fmgr counts the failure for that chain,
+records the first alarm for the retirement rule as usual, and pulses
+``op_retry`` with ``retry_one``. The error log marks the event's entries RETRY.
+
+Everything else falls back to the full flush of the table above, with the
+event kept open so that both chains' failures count:
+
+- an alarm of the other chain, or one without ``alarm_one``, or a SEQ, ECC or
+  VERIFY alarm, while the chain flush is open;
+- any alarm while a retried operation has not been issued again yet;
+- a decision that is not a plain retry: a third failure (abort), a VERIFY
+  event, or a PE to retire, because the mask changes only with the array idle;
+- a dropped operation that has not ended after 4,095 cycles.
+
+Commits come in issue order. lkb_fmgr keeps the chain of the oldest operation
+in flight. An operation of the other chain that ends cleanly while the oldest
+is being retried alone is held and committed in the cycle after the oldest
+commits. A retry is never pulsed in the same cycle as a commit.
+
+A retried operation goes into the array as the second of a pair when the
+other chain still runs, so it waits for the ring as any second operation does.
 
 Budgets
 -------

@@ -32,64 +32,83 @@ Target          What it does
 Test targets
 ------------
 
-=========================  ====================================================
-Target                     Contents
-=========================  ====================================================
-``test-opmem``             lkb_opmem against a memory model with its own SECDED:
-                           every single and double flip, random traffic on all
-                           ports, ECC alarms and counters, sweep, slot clear,
-                           host priority, reset in mid-traffic, access in the
-                           first cycle after reset and after the sweep, and the
-                           bank-budget assertion firing on a deliberate collision.
-``test-regs``              lkb_regs with AXI4-Lite and AXI4 agents under random
-                           backpressure, a register and window model written from
-                           ``interface.rst``, queue overflow and refusal, the full
-                           job queue with no completion read, interrupt rules,
-                           every window rule, reset in mid-traffic. Three seeds.
-``test-fmgr``              lkb_fmgr against a model of the recovery policy: retry,
-                           retirement, limits, VERIFY, lock, zeroize, error log.
-                           NUM_PE 32 and 2.
-``test-seq``               lkb_seq against a behavioural datapath: MONTMUL, MODEXP
-                           and RSA_CRT at one to eight words, checked against
-                           Python's ``pow`` (``dv/unit/seq/gen_cases.py``), with
-                           retry, abort, stop, invalid descriptors and injected
-                           upsets of the duplicated state.
-``test-fadd-smoke``,       Every lkb_fadd opcode and the lkb_resid tag and
-``test-resid-smoke``       end checks on directed and random cases.
-``mmarray_smoke``          lkb_mmarray alone at the reduced and formal sizes:
-                           MM, PROD, PRODNT, pass schedule, fault probes
-                           (fix bus stuck at the array register and at the PE
-                           inputs, a fault only in fix passes, counter copies,
-                           bypass parity, MM len_b).
-``test-datapath-reduced``, lkb_mmarray, lkb_fadd and lkb_resid together against
-``test-datapath-full``     a model of the algorithm: MM at s = 1 to 128 with all,
-                           all but one and two active PEs, long A, product mode,
-                           two multiplications in flight in both chain orders
-                           (with retired PEs, beside a product, and flushed in
-                           mid-pair), every vector opcode, cycle budgets, the
-                           four-cycle quotient loop, length checks, corrected
-                           and uncorrectable slot tags, and one forced fault
-                           per check domain.
-``test-top``               lkb_top in the reduced build (4 PEs, 16 words): register
-                           rules, RSA_CRT with plain and blinded exponents, all
-                           lengths, corner cases, random jobs, queue, zeroize,
-                           reset, interrupt, window, aborts and lock. In the full
-                           build: the 2,048-bit multiplication target, RSA-1024
-                           and RSA-2048 signatures.
-``test-top-fault``         Fault injection at the top level through hierarchical
-                           force and deposit, in the reduced build: transient
-                           faults in every domain, retirement, a permanent
-                           fix-bus fault, a fault only in fix passes, flips of
-                           selects, lengths, tag valid bits, the write path,
-                           vector results and lkb_fadd's shared control, an
-                           MM with len_b out of range, aborts and lock.
-``test-top-perf``          Outside CI, on a flat full-size model with the fault
-                           injector: RSA-2048 and RSA-4096 with blinded
-                           exponents, both again after a permanent fault has
-                           retired one PE, the 2,048-bit multiplication with
-                           one PE retired, 1,024-, 1,056- and 2,080-bit CRT
-                           keys, full-size corners and the longest MODEXP.
-=========================  ====================================================
+=============================  ====================================================
+Target                         Contents
+=============================  ====================================================
+``test-opmem``                 lkb_opmem against a memory model with its own SECDED:
+                               every single and double flip, random traffic on all
+                               ports, ECC alarms and counters, sweep, slot clear,
+                               host priority, reset in mid-traffic, access in the
+                               first cycle after reset and after the sweep, and the
+                               bank-budget assertion firing on a deliberate collision.
+``test-regs``                  lkb_regs with AXI4-Lite and AXI4 agents under random
+                               backpressure, a register and window model written from
+                               ``interface.rst``, queue overflow and refusal, the full
+                               job queue with no completion read, interrupt rules,
+                               every window rule, reset in mid-traffic. Three seeds.
+``test-fmgr``                  lkb_fmgr against a model of the recovery policy: retry,
+                               retirement, limits, VERIFY, lock, zeroize, error log.
+                               NUM_PE 32 and 2.
+``test-seq``                   lkb_seq against a behavioural datapath: MONTMUL, MODEXP
+                               and RSA_CRT at one to eight words, checked against
+                               Python's ``pow`` (``dv/unit/seq/gen_cases.py``), with
+                               retry, retry of one chain of a pair, abort, stop,
+                               invalid descriptors and injected upsets of the
+                               duplicated state. Every issued operation is checked
+                               against the working-slot rule of ``design.rst``.
+``test-fadd-smoke``,           Every lkb_fadd opcode and the lkb_resid tag and
+``test-resid-smoke``           end checks on directed and random cases.
+``mmarray_smoke``              lkb_mmarray alone at the reduced and formal sizes:
+                               MM, PROD, PRODNT, pass schedule, fault probes
+                               (fix bus stuck at the array register and at the PE
+                               inputs, a fault only in fix passes, counter copies,
+                               bypass parity, MM len_b).
+``test-datapath-reduced``,     lkb_mmarray, lkb_fadd and lkb_resid together against
+``test-datapath-full``         a model of the algorithm: MM at s = 1 to 128 with all,
+                               all but one and two active PEs, long A, product mode,
+                               two multiplications in flight in both chain orders
+                               (with retired PEs, beside a product, and flushed in
+                               mid-pair), every vector opcode, cycle budgets, the
+                               four-cycle quotient loop, length checks, corrected
+                               and uncorrectable slot tags, one forced fault
+                               per check domain, and the retry of one chain of a
+                               pair with the real lkb_fmgr (``chainretry``), whose
+                               cost is checked against the limit.
+``test-top``                   lkb_top in the reduced build (4 PEs, 16 words): register
+                               rules, RSA_CRT with plain and blinded exponents, all
+                               lengths, corner cases, random jobs, queue, zeroize,
+                               reset, interrupt, window, aborts and lock. In the full
+                               build: the 2,048-bit multiplication target, RSA-1024
+                               and RSA-2048 signatures.
+``test-top-fault``             Fault injection at the top level through hierarchical
+                               force and deposit, in the reduced build: transient
+                               faults in every domain, retirement, a permanent
+                               fix-bus fault, a fault only in fix passes, flips of
+                               selects, lengths, tag valid bits, the write path,
+                               vector results and lkb_fadd's shared control, an
+                               MM with len_b out of range, flips of the lkb_seq
+                               step frame, job word, prepared descriptor and state
+                               code, the retry of one chain of an RSA_CRT pair,
+                               aborts and lock.
+``campaign-recovery-sample``   The recovery campaign's CI sample: 40 flips, 10 per
+                               group, in one 512-bit RSA_CRT job of the reduced
+                               build, each run forked from the fault-free job at
+                               its flip.
+``detect-sample``              The detection-coverage flow on a seeded sample of 300
+                               faults of each unit (one PE and lkb_fadd), with the
+                               syntheses and traces it needs.
+``test-top-perf``              Outside CI, on a flat full-size model with the fault
+                               injector: RSA-2048 and RSA-4096 with blinded
+                               exponents, both again after a permanent fault has
+                               retired one PE, the 2,048-bit multiplication with
+                               one PE retired, 1,024-, 1,056- and 2,080-bit CRT
+                               keys, full-size corners and the longest MODEXP.
+``campaign-recovery``          Outside CI: the 2,000-flip recovery campaign on a
+                               flat full-size model (below).
+``detect``                     Outside CI: detection coverage of the whole fault
+                               list of one PE and of lkb_fadd (below).
+                               ``detect-pe`` and ``detect-fadd`` run one unit.
+=============================  ====================================================
 
 Measured results
 ----------------
@@ -110,19 +129,170 @@ RSA-4096 CRT signature, one PE retired     1,210,619        2,900,000   ``test-t
                                            cycles
 p and q multiplication pair, RSA-2048      214 cycles                   ``test-top-perf``
 p and q multiplication pair, RSA-4096      418 cycles                   ``test-top-perf``
-Retry of a pair after a flush, s = 32      about 237        226         ``test-datapath-full``
-                                           cycles
-Retry of a pair after a flush, s = 64      about 441        328         ``test-datapath-full``
-                                           cycles
+Retry of one chain of a pair, s = 32       129 cycles       226         ``test-datapath-full``
+Retry of one chain of a pair, s = 64       231 cycles       328         ``test-datapath-full``
+Retry of a pair after a full flush,        about 237        226         ``test-datapath-full``
+s = 32                                     cycles
+Retry of a pair after a full flush,        about 441        328         ``test-datapath-full``
+s = 64                                     cycles
+Stuck-at detection coverage, one PE        99.14%           99%         ``detect-pe``
+Stuck-at detection coverage, lkb_fadd      19.47% (missed)  99%         ``detect-fadd``
+Transient recovery of alarmed RSA-2048     229 of 229,      95%         ``campaign-recovery``
+                                           partial
+lkb_fadd alone, worst slack at 480 MHz     +126.7 ps        0           ``synth-fadd``
 One PE alone, worst slack at 480 MHz       +241.5 ps        0           ``synth-pe``
-Reduced top level, worst slack at 480 MHz  +153.0 ps        0           ``synth-reduced``
+Reduced top level, worst slack at 480 MHz  +20.7 ps         0           ``synth-reduced``
 Whole design, worst slack at 480 MHz       -12.2 ps         0           ``synth``
 =========================================  ===============  ==========  ====================
 
 The pair figures are the median distance between the issues of successive
 p and q multiplication pairs; the architecture's estimates are 214 and 418
 cycles. The limit of a retry is the specification's one multiplication plus
-100 cycles (126 + 100 at s = 32, 228 + 100 at s = 64).
+100 cycles (126 + 100 at s = 32, 228 + 100 at s = 64). A retry's cost is the
+number of cycles the pair needs to commit beyond the same pair without the
+fault, at the worst fault point: ``chainretry`` sweeps the fault every 8
+cycles through both multiplications of a pair, on both chains. An alarm that
+names one chain retries that chain alone; any other alarm still flushes and
+retries both (see the known issues).
+
+``synth-reduced`` and ``synth-fadd`` were run on the current RTL. ``synth``
+and ``synth-pe`` were not run again after the retry of one chain and the
+lkb_seq hardening; the PE's RTL has not changed since.
+
+Recovery campaign
+-----------------
+
+``make campaign-recovery`` flips 2,000 single bits of lkb_top state during
+RSA-2048 CRT jobs and checks that the jobs finish correctly by retry. Each
+flipped run starts from a snapshot of the fault-free simulation at its flip
+cycle, never from reset. We take the snapshot with ``fork()`` from a DPI-C
+call, so the child is an exact copy of the model, the testbench objects and
+their coroutines, and only the child gets the flip. Verilator's ``--savable``
+could not be used, because it refuses ``--timing`` and models with class
+objects.
+
+The flip targets are every state bit of four groups, listed from the
+elaborated design by ``dv/campaign/gen_state.py`` at build time:
+
+===============  ==========  ================================================
+Group            Bits        Registers
+===============  ==========  ================================================
+array            37,122      lkb_mmarray except the two groups below
+accumulator      21,760      each PE's product register, carried high part
+                             and lkb_mmpe_acc
+residue          15,640      lkb_resid and the PE residue checks
+sequencer        1,466       lkb_seq
+===============  ==========  ================================================
+
+Each group gets 500 flips, uniform over its bits and over the cycles of the
+job, spread evenly over four jobs: keys ``2048_a`` and ``2048_b``, each with
+two blinded exponents and messages. A fault-free run of each job first
+records a digest of the design state at every commit. The digest covers
+every SRAM row, lkb_seq except its cycle counters, lkb_opmem except its ECC
+counters, lkb_fmgr except the error log, the alarm and retry bookkeeping and
+the abort counter, and the slot tags, context residues, phase bits and
+retirement state. A flipped run counts as finished correctly when its digest
+equals the fault-free one at two successive commits, whatever the shift in
+time, after every operation in flight at the flip has committed. The shift
+is the cost of the retry. A run that does not converge within 20 commits
+waits until the fault-free job has ended and then runs to the end of its own
+job, where the scoreboard classifies it: correct result, FAULT or VERIFY with
+the output slot closed, wrong release, or hang (no completion within 1.5
+times the fault-free length). Every 45th converged run is also carried to the
+end to check the shortcut.
+
+The last run, on the current RTL, was stopped before every run had finished
+(known issues). At the stop, 1,802 of the 2,000 runs were classified:
+
+===========  =====  =========  =========  =====  =====  ====  ==========
+Group        Flips  No effect  Recovered  Fault  Wrong  Hang  Unfinished
+===========  =====  =========  =========  =====  =====  ====  ==========
+array        500    399        63         0      0      0     38
+accumulator  500    445        28         0      0      0     27
+residue      500    414        21         0      0      0     65
+sequencer    500    315        117        0      0      0     68
+All          2,000  1,573      229        0      0      0     198
+===========  =====  =========  =========  =====  =====  ====  ==========
+
+Every classified run that raised an alarm recovered (229 of 229, target 95%),
+and no run released a wrong output or hung. The retry cost had a median of
+82 cycles and a maximum of 234 over the 157 recovered runs that converged.
+The one run over the limit of 226 (a flip of the array's ``slot_chain_reg``)
+raised ARR_CTL, which flushes both multiplications in flight. 18 converged
+runs were carried to the end, and all ended correctly. Most unfinished runs
+are retries of one chain: the retried chain runs behind its fault-free
+timing, the two chains pair up differently from then on, and the digest
+never matches again before the end of the job.
+
+An earlier run, on the RTL before the lkb_seq hardening and the retry of one
+chain, classified 1,864 runs before it was stopped. Of its 342 alarmed runs,
+327 recovered (95.6%). Ten flips of the destination field of the prepared
+descriptor ended in FAULT after two retries, five flips of the accumulator
+choice, the descriptor and the verification flag ended in VERIFY, and one
+flip of the exponent reader's issue count hung the job with no alarm. The
+hardening covers each of these registers now, and none of the classified
+runs of the last campaign ended that way.
+
+CI runs ``make campaign-recovery-sample``: one 512-bit job of the reduced
+build with 10 flips per group. It fails on a wrong release, a hang or a run
+that cannot be classified.
+
+Detection coverage
+------------------
+
+``make detect`` measures which share of the single stuck-at faults of one
+synthesized PE and of lkb_fadd raise an alarm before the result they corrupt
+is consumed. Each unit is synthesized alone (``make synth-pe``,
+``make synth-fadd``), its netlist is flattened by Yosys with no optimisation
+pass, and its ports are recorded cycle by cycle in a full-size top-level run
+with random operands. ``scripts/detect.py`` builds a kyupy technology library
+from the ASAP7 Liberty functions and simulates every fault against the
+trace, thousands of faulty machines side by side in one kyupy circuit, each
+with its own injection gate. Machine 0 carries no fault and must reproduce
+the recorded outputs in every cycle, or the run fails. The faults are stuck-at
+0 and 1 on every cell pin except clocks, and a net with one reader counts
+once. Every flop starts at 0, and reset is held for the first cycles of the
+trace. The propagation loop is our own numba loop over 64-bit words on kyupy's
+operation list, because kyupy's kernel was too slow for the whole fault
+list; 100 cycles of every batch also run through kyupy's kernel and must
+agree.
+
+A fault corrupts a result when a result port of the unit differs from the
+fault-free machine in a cycle where the result is valid. It is detected when
+an alarm of the unit, or a parity check of the unit that takes the word,
+fires early enough to stop the commit of the operation that consumes the
+result (``dv/detect/pe.json`` and ``fadd.json`` list the ports, checks and
+consumers). A machine is no longer watched once its first alarm takes effect,
+so a fault that alarms before it corrupts anything counts as "alarm only"
+and not as detected. That makes the figure a lower bound. lkb_resid's end
+check and write-path residue are outside both units and are not modelled, so
+a corruption that only they would catch counts as missed.
+
+The PE is PE 16 of the full-size array, recorded in test ``detect`` (six
+MONTMUL jobs at random lengths, two of them putting the fix pass in PE 16,
+and one MODEXP, 16,373 cycles). Its netlist has 390,868 faults, 306,012 after
+collapsing, and the coverage is 99.14%, which meets the target: 69,378
+detected, 601 missed, 81,676 with no effect (518 of them on pins with no path
+to an output or a flop) and 154,357 alarm only. The run took 32 minutes on
+three cores. Most misses are on the fix-pass quotient register ``qf_data``
+and on the valid flags of the links, results and quotients, whose checks lie
+outside the PE.
+
+lkb_fadd (12,350 cells) is recorded in test ``detect_fadd``: MONTMULs on
+random moduli and an RSA_CRT job, 10,682 cycles covering every opcode that
+jobs issue. Of 80,560 faults (64,870 after collapsing), 2,539 are detected,
+10,502 missed, 21,945 have no effect and 29,884 alarm only, so coverage is
+19.47% against the target of 99%. An earlier run on the RTL before
+``alarm_one`` gave 19.59%, and 58.41% when the faults that alarm before they
+corrupt were counted as detected, still far short. The misses lie in the
+write path after the lane compare, the next-value logic of the guarded
+control registers, the read requests and the N' operand registers; each is
+printed in ``build/detect/fadd.report``.
+
+CI runs ``make detect-sample``, 300 faults of each unit drawn with a fixed
+seed. The PE sample meets the target. The lkb_fadd sample misses it and is
+reported as a known issue rather than a failure; any other failure of either
+sample, such as a trace the netlist does not reproduce, fails CI.
 
 Mutants
 -------
@@ -138,10 +308,19 @@ fires. A build error or a wall-clock time-out is an error, and an error fails
 whose line is gone leaves the table, and ``make mutants-draw`` then draws new
 rows to keep 30.
 
-Every unit's share runs in CI. Of the 30 rows, 29 are killed, none
-is waived, and row 29 survives as a known issue: eqy does not prove it
-equivalent (``python3 scripts/mutants.py eqy --ids 29``), and no test yet
-checks the slots that each issued operation names.
+Every unit's share runs in CI. Of the 30 rows, 29 are killed. Row 29
+survives and is waived, one of the two waivers that the requirements allow.
+Its mutant makes step 83 name its result as the accumulator of its chain.
+Step 84 does not read the accumulator and step 85 sets it as the product
+does, so no output of lkb_seq_step changes. ``make formal`` proves this from
+reset by k-induction with a stated invariant, in the formal build and at full
+size (``dv/formal/seq_eqv.sby``, on a mutant copy that ``scripts/mutants.py
+copy`` writes under ``build/``), but that proof is not part of CI. Its
+negative control, a copy whose step 83 names TMP0 instead of TMP1, differs at
+the ports within a few cycles of reset, and ``make formal`` fails if it ever
+stops failing. eqy does not prove the row (``python3 scripts/mutants.py eqy
+--ids 29``), because it partitions the design at the microcode word, which
+differs.
 
 Known issues
 ------------
@@ -149,17 +328,69 @@ Known issues
 Each line is a test that fails, a target that is missed, a feature that is
 not built yet, or a weakness found by a probe or by reasoning.
 
-- One flush drops both multiplications in flight, as the architecture's
-  retry policy flushes every operation in flight. Retrying a pair therefore
-  costs about a whole pair: about 237 cycles at s = 32 against the
-  specification's 226, and about 441 at s = 64 against 328
-  (``test-datapath-full``). A retry with one operation in flight stays within
-  the limit.
+- An alarm that cannot be tied to one chain still flushes both
+  multiplications in flight, so its retry costs about a pair: about 237
+  cycles at s = 32 against the specification's 226, and about 441 at s = 64
+  against 328 (``test-datapath-full``). These are the ring buffer, feed, fix
+  bus, ARR_CTL, RES_TAG, ECC, SEQ, VERIFY, lkb_fadd guard, NINV and clash
+  alarms, PE errors in the first two cycles of a pass, and a retry that
+  retires a PE, because the retirement mask may only change with the array
+  idle.
+- The failing chain's multiplication runs to its end before its retry, so an
+  early fault costs as much as a late one. The lkb_seq formal harness ties
+  ``retry_one`` low, so the release checks do not cover a retry of one chain.
+  A rollback that arrives while a re-issue is pending, and two errors of
+  different chains in one cycle, are covered by reasoning only.
+- The stuck-at detection coverage of lkb_fadd is 19.47% against the
+  specification's 99% (``make detect-fadd``), and about 58% if faults that
+  alarm before they corrupt are counted. The write path after the lane
+  compare, the next-value logic of the guarded control, the read requests
+  and the N' operand registers have no check inside lkb_fadd. lkb_resid's
+  write-path residue and slot tags catch part of these outside the unit and
+  are not credited; lkb_resid taps only ``wr_data`` and ``wr_side``, so a
+  wrong ``wr_row`` or ``wr_bank`` is caught only by a later read's slot tag.
+  The guard predicts its parity from the next values, so a fault in the logic
+  that computes them goes unseen, and ``ninv_lo_reg`` and ``ninv_hi_reg`` sit
+  outside the guard.
+- The PE meets the detection target (99.14%), but 601 faults are missed.
+  Inside the PE, ``qf_data_reg`` has no parity, the valid flags and
+  ``u_ctl.emit_words_reg`` have no check, ``u_ctl.words`` is an input of the
+  duplicate control so the duplicate cannot see a fault on it, and link word
+  0 to the next PE has no parity check. The PE trace has no retired
+  neighbour.
+- ``make campaign-recovery`` does not finish in a working session. Runs
+  retried on one chain never match the fault-free digest again and run to
+  the end of the job, about two minutes each, so the last run on the current
+  RTL was stopped with 1,802 of 2,000 runs classified and its target check
+  not passed. The digest leaves out the datapath units' state and relies on
+  convergence at two successive commits after every operation in flight has
+  committed, checked by carrying every 45th converged run to the end.
+- ``make detect-sample`` adds about 5 minutes of wall time to CI because it
+  synthesizes the PE and lkb_fadd.
+- ``test-seq`` fails at seeds 3, 4, 5 and 9 (not the CI seeds 7 and 11) in
+  its ``upset-inflight`` scenario: after a flip of the in-flight count, the
+  rollback restarts after the oldest operation and the re-issued operation
+  differs from the original, so the job ends in FAULT with nothing released.
+- A double flip in lkb_seq's job word still ends the job with FAULT, now
+  under its own tag and with its own slot cleared, although the complemented
+  copy could let it recover.
+- lkb_seq's ``fl_mm_reg``, ``fl_hb_reg`` and ``fl_dst0/1_reg`` are not
+  checked, and a flip of ``fl_chain_reg`` is caught only at the commit. A
+  prepared descriptor flipped in its own issue cycle goes out once and is
+  flushed a cycle later. A state flip in HALT in the cycle an abort arrives
+  loses the abort and leaves lkb_seq halted until reset or zeroize. The
+  cycle and multiplication counters are not protected (a flip gives a wrong
+  cycle count only).
 - Timing is not closed at full size: ``make synth`` misses 480 MHz by
   12.2 ps at two endpoints of PE 0, on the path from the ring buffer's
   fall-through select into PE 0's resolve adder (``doc/synthesis.rst``). This
-  is the best of the two full-size runs made on this RTL; the reduced build
-  (``make synth-reduced``) meets timing with +153.0 ps.
+  is the best of the two full-size runs made before the retry of one chain,
+  and the full size has not been synthesized since. The reduced build
+  (``make synth-reduced``) meets timing with +20.7 ps on the current RTL, on a
+  path of the same family (ring buffer count into PE 0's ``a_par_reg``). Its
+  slack moves between runs of slightly different RTL, from -66.1 ps to
+  +153.0 ps, because the PE maps differently from run to run, so the margin
+  there is not reliable.
 - One PE synthesizes to about 61,600 cells, so the 32 PEs are about
   2 million cells against the architecture's estimate of about 300,000 for
   the whole array. The kept checker of the product tree (28,024 cells) is
@@ -185,17 +416,15 @@ not built yet, or a weakness found by a probe or by reasoning.
 - The write-path residue covers data, not addresses. A flip of the write row,
   bank or word index after the lanes is seen only by a later tag check, which
   ends in an abort rather than a recovery.
-- A double flip in the job identity word ends in FAULT, but the completion
-  carries the corrupted tag and the output clear may go to another I/O slot
-  (the job's own slot stays closed). The working-slot choice, subroutine
-  context, return address, window mode and completion status of lkb_seq are
-  not duplicated; the first four rely on slot tags, residue checks and
-  rollback.
 - MODEXP and the p and q contexts still build R^2 mod N by about s + 83
   modular doublings each.
 - lkb_seq issues one cycle after a commit; issuing in the commit cycle broke
   value independence of the cycle count.
-- Mutant row 29 survives, and eqy does not prove it equivalent.
+- Mutant row 29 is waived. eqy cannot prove it equivalent because it
+  partitions at the microcode word, and ABC pdr on lkb_seq_step as one
+  partition from reset did not finish in 20 minutes. The proof that the row
+  changes no output of lkb_seq_step (``make formal``, ``seq_eqv``) rests on a
+  hand-written invariant and is not part of CI.
 - Release gating is checked only for 40 cycles after reset (the shortest
   MONTMUL release) and checker soundness has no proof yet (``make formal``).
 - lkb_fadd.v keeps about 610 lines of logic after its split, slightly over
@@ -208,15 +437,14 @@ not built yet, or a weakness found by a probe or by reasoning.
   cannot reach into, so it has no fault injector and the fault tests run in
   the reduced build. The full-size datapath model stays flat for the same
   reason and is the longest build in CI.
-- Not built yet: line and branch coverage, the kyupy detection-coverage
-  measurement, the 2,000-flip recovery campaign with snapshots, the layout
-  (``make pnr``) and the gate-level check from X. SymbiYosys proofs cover the
-  job queues and release gating only.
+- Not built yet: line and branch coverage, the layout (``make pnr``) and the
+  gate-level check from X. SymbiYosys proofs cover the job queues, release
+  gating and the equivalence of mutant row 29 only.
 
 Formal
 ------
 
-``make formal`` runs SymbiYosys on two harnesses under ``dv/formal/`` and
+``make formal`` runs SymbiYosys on three harnesses under ``dv/formal/`` and
 prints one line per property with its result and its depth, or "unbounded"
 for a full proof. It fails when any property fails or is left undecided, and
 it is not part of CI yet. Each harness keeps its unit whole and drives every
@@ -309,6 +537,18 @@ abort set the status and the rollback won the next state. lkb_seq now ends a
 job whose compare failed with VERIFY when a retry arrives, and lets an abort
 win over a retry in the same cycle. With that change both checks hold to
 40 cycles.
+
+The third harness, ``seq_eqv``, shows that mutant row 29 changes no output
+of lkb_seq_step. It is a miter of lkb_seq_step against a copy with the
+mutant applied and its modules renamed (``scripts/mutants.py copy`` writes it
+under ``build/``), held in reset in the first cycle and free after that. It
+asserts equal outputs and an invariant written by hand: the two copies agree
+except for the accumulator choice of the setup's chain while pc is 84 or 85.
+Task ``prove`` (formal build) and ``prove_full`` (full size) pass by
+k-induction at depth 4, so the result is unbounded. Task ``negative`` runs
+the same miter on a control copy whose step 83 names TMP0 instead of TMP1,
+and it must find an output difference, which abc bmc3 does at step 5. The
+lkb_seq harness above ties ``retry_one`` low.
 
 Planted faults show that the checks can fail. On a copy of lkb_seq that
 asserts ``slot_open`` in S_ISSUE, ``open_gated`` fails at step 8. On a copy of

@@ -960,6 +960,50 @@ class lkb_tests;
     env.check_clean("multiplication target");
   endtask
 
+  // Operand traffic for the detection-coverage traces: MONTMUL at random lengths, two of them
+  // chosen so that the fix pass lands in the recorded PE, and one short MODEXP
+
+  task test_detect();
+    int count = 4;
+    int fix_words [$] = '{13, 14};
+    void'($value$plusargs("DETECT_JOBS=%d", count));
+    env.start();
+    for (int i = 0; i < count + fix_words.size(); i++) begin
+      int bits;
+      lkb_key modulus;
+      if (i < fix_words.size()) bits = 32 * fix_words[i] - $urandom_range(0, 31);
+      else bits = $urandom_range(17 * 32, env.max_bits / 2);
+      modulus = modulus_key(bits, 17);
+      env.load_key(modulus, 0);
+      env.run_one(job(`LKB_JOB_MONTMUL, modulus, 0, i % 4));
+    end
+    begin
+      lkb_key modulus = modulus_key($urandom_range(17 * 32, 48 * 32), 6);
+      env.load_key(modulus, 1);
+      env.run_one(job(`LKB_JOB_MODEXP, modulus, 1, 0));
+    end
+    env.check_clean("detect");
+  endtask
+
+  // Short jobs on random operands for the lkb_fadd trace of the detection-coverage
+  // run. The RSA_CRT job alone issues every opcode that MONTMUL and MODEXP use,
+  // and the MONTMUL of two to four words adds multi-word passes. Lengths stay
+  // small because the fault simulation replays every cycle for every fault.
+
+  task test_detect_fadd();
+    lkb_key wide = modulus_key($urandom_range(65, 128), 1);
+    lkb_key narrow = modulus_key($urandom_range(2, 32), 1);
+    lkb_key signer = key($urandom_range(1) != 0 ? "0006_a" : "0006_b");
+    env.start();
+    env.load_key(wide, 0);
+    env.load_key(signer, 1);
+    env.run_one(job(`LKB_JOB_MONTMUL, wide, 0, 0));
+    env.run_one(crt_job(signer, 1, 1, rand_below(signer.n)));
+    env.load_key(narrow, 0);
+    env.run_one(job(`LKB_JOB_MONTMUL, narrow, 0, 2));
+    env.check_clean("detect_fadd");
+  endtask
+
   task run(string name);
     string reduced[$] = '{"0006", "0064", "0095", "0160", "0256", "0384", "0512"};
     int job_count = 24;
@@ -982,8 +1026,10 @@ class lkb_tests;
       "crt_full": test_crt('{"1024", "1056", "2080"}, 64);
       "corners_full": test_corners('{"1056"});
       "mul_target": test_mul_target();
+      "detect": test_detect();
       "rsa2048": test_rsa_target("RSA-2048 CRT", "2048", 360_000);
       "rsa4096": test_rsa_target("RSA-4096 CRT", "4096", 1_450_000);
+      "detect_fadd": test_detect_fadd();
       default: lkb_report::check(0, {"unknown test ", name});
     endcase
   endtask

@@ -40,6 +40,7 @@ interface seq_if;
   logic                     op_retry;
   logic                     op_abort;
   logic                     commit_chain;
+  logic                     retry_one;
   logic                     stop;
   logic                     tags_clear;
   logic                     job_start;
@@ -105,6 +106,9 @@ class Scenario;
   bit identity_lost = 0;
   // array-like operation times with the datapath always ready
   bit timed = 0;
+  // retry of one chain: the first operation at or past this index that ends while another
+  // one is in flight is dropped at its end and issued again
+  int again_at = -1;
 endclass
 
 // Operand memory: seven banks of 32-bit words
@@ -226,6 +230,22 @@ class InFlight;
   bit neg;
 endclass
 
+// Accumulator slot and Garner side result of each chain, -1 where the chain has none
+class WorkSlots;
+  int acc[2];
+  int side[2];
+
+  function void clear();
+    acc  = '{-1, -1};
+    side = '{-1, -1};
+  endfunction
+
+  function void copy_from(WorkSlots other);
+    acc  = other.acc;
+    side = other.side;
+  endfunction
+endclass
+
 // Datapath, memory and fault manager model around one lkb_seq
 class SeqEnv;
   virtual seq_if vif;
@@ -239,11 +259,17 @@ class SeqEnv;
   int kslot_base;
   int io_base;
   int job_s;
+  int job_op;
   bit out_written;
   bit out_read;
   bit out_checked;
   int slot_len[64];
   bit slot_valid[64];
+
+  // Working slots as issued, and as of the last commit for a rollback
+  WorkSlots work_issued;
+  WorkSlots work_committed;
+  int acc_ops;
 
   // Operation in flight
   InFlight q[$];
@@ -253,6 +279,9 @@ class SeqEnv;
   int pairs;
   bit [`LKB_OP_W-1:0] schedule[$];
   int retry_pending;
+  bit again_pending;
+  int again_index;
+  int again_done;
   int last_commit;
   int late_issues;
   int max_gap;
@@ -299,6 +328,8 @@ class SeqEnv;
   function new(virtual seq_if vif);
     this.vif = vif;
     mem = new();
+    work_issued = new();
+    work_committed = new();
     errors = 0;
     passed = 0;
     failed = 0;
@@ -396,6 +427,81 @@ class SeqEnv;
       end
       if (d.d_bank != `LKB_BANK_HB && d.d_addr % 2 != 0) err("slot on an odd word");
     end
+  endfunction
+
+  // Working slots: each chain's accumulator moves between the two slots of its pair,
+  // and every phase start places it in a fixed slot
+  function int pair_of(int bank, int slot);
+    if (bank > `LKB_BANK_W3) return -1;
+    if (slot == 0 || slot == 4) return 0;
+    if (slot == 8 || slot == 12) return 1;
+    return -1;
+  endfunction
+
+  function void check_pair_read(WorkSlots w, int bank, int slot, string which, bit report);
+    int p = pair_of(bank, slot);
+    if (!report || p < 0 || w.acc[p] < 0) return;
+    if (slot != w.acc[p] && slot != w.side[p])
+      err($sformatf("%s reads slot %0d while the accumulator of chain %0d is in slot %0d",
+                    which, slot, p, w.acc[p]));
+  endfunction
+
+  function void check_working(WorkSlots w, OpDesc d, bit report);
+    int c = d.chain;
+    int p;
+    int want;
+    int r_slot = int'(`LKB_SLOT_RMOD) + 2 * d.ctx;
+    bit takes_acc;
+    bit side;
+    string what = $sformatf("%s of chain %0d", d.name(), c);
+
+    // Reads
+    if (report && (w.acc[0] >= 0 || w.acc[1] >= 0)) acc_ops++;
+    if (d.reads_a()) check_pair_read(w, d.a_bank, d.a_slot, {what, " A"}, report);
+    if (d.reads_b()) check_pair_read(w, d.b_bank, d.b_slot, {what, " B"}, report);
+    if (!d.writes_d()) return;
+    p = pair_of(d.d_bank, d.d_slot);
+    if (p < 0) return;
+
+    // Writes into a pair
+    takes_acc = w.acc[c] >= 0 &&
+        ((d.reads_a() && d.a_bank != `LKB_BANK_HB && d.a_slot == w.acc[c]) ||
+         (d.reads_b() && d.b_bank != `LKB_BANK_HB && d.b_slot == w.acc[c]));
+    side = (d.code == `LKB_OP_MSUB) || ((c == 1) != (d.ctx == 2));
+    want = -1;
+    if (d.code == `LKB_OP_POW2) begin
+      want = 8 * c;
+    end else if (d.code == `LKB_OP_MM && d.a_bank == `LKB_BANK_TB && d.b_bank == `LKB_BANK_TB &&
+                 d.a_slot == r_slot && d.b_slot == r_slot) begin
+      want = 8 * c;
+    end else if (d.code == `LKB_OP_MM && d.a_bank == `LKB_BANK_HB) begin
+      if (job_op == `LKB_JOB_MODEXP || d.a_addr == io_base + 256) want = 0;
+      else want = 8 * c + 4;
+    end else if (takes_acc && p == c) begin
+      if (report && d.d_slot != (w.acc[c] ^ 4))
+        err($sformatf("%s writes slot %0d over its accumulator", what, d.d_slot));
+      if (side) w.side[c] = d.d_slot;
+      else begin
+        w.acc[c]  = d.d_slot;
+        w.side[c] = -1;
+      end
+      return;
+    end else if (w.acc[p] >= 0 && d.code inside {`LKB_OP_MM, `LKB_OP_DBL, `LKB_OP_NORM}) begin
+      if (report)
+        err($sformatf("%s writes slot %0d without reading the accumulator of chain %0d (slot %0d)",
+                      what, d.d_slot, p, w.acc[p]));
+    end
+    if (want < 0) begin
+      // a fixed slot ends the phase of the pair's chain
+      w.acc[p]  = -1;
+      w.side[p] = -1;
+      return;
+    end
+    if (report && d.d_slot != want)
+      err($sformatf("%s starts the accumulator in slot %0d, the phase starts in slot %0d", what,
+                    d.d_slot, want));
+    w.acc[c]  = d.d_slot;
+    w.side[c] = -1;
   endfunction
 
   // Execute one operation on the memory, as the opcode table states
@@ -521,6 +627,7 @@ class SeqEnv;
     kslot_base = kslot * 1024;
     io_base = 2048 + ioslot * 512;
     job_s = s;
+    job_op = c.op;
     mem.write(`LKB_BANK_HB, kslot_base + 0, s, c.n);
     if (c.op == `LKB_JOB_MODEXP)
       mem.write(`LKB_BANK_HB, kslot_base + 256, (c.ebits + 31) / 32, c.e);
@@ -566,6 +673,7 @@ class SeqEnv;
     vif.op_retry = 0;
     vif.op_abort = 0;
     vif.commit_chain = 0;
+    vif.retry_one = 0;
     vif.stop = 0;
     vif.rd_valid = 0;
     vif.rd_data = '0;
@@ -591,6 +699,7 @@ class SeqEnv;
     vif.fadd_done = 0;
     vif.op_commit = 0;
     vif.op_retry = 0;
+    vif.retry_one = 0;
     vif.op_abort = 0;
     vif.rd_valid = 0;
     vif.sweep_busy = (cycle < sweep_until);
@@ -623,11 +732,28 @@ class SeqEnv;
         vif.flag_neg  = q[k].neg;
       end
     end
-    if (q.size() > 0 && cycle == q[0].decide_at) begin
+    // A younger operation that ends while the older one waits for its re-issue is held
+    if (q.size() > 0 && cycle >= q[0].decide_at && !(again_pending && again_index < q[0].index))
+        begin
       InFlight f = q[0];
       if (f.index == sc.abort_at) begin
         vif.op_abort = 1;
         q.delete();
+      end else if (sc.again_at >= 0 && again_done == 0 && q.size() == 2 &&
+                   f.index >= sc.again_at) begin
+        // retry of this chain alone, the other operation stays in flight
+        if (f.d.writes_d()) mem.write(f.d.d_bank, f.d.d_addr, f.d.ld, {32{32'hBAD0_BAD0}});
+        vif.op_retry = 1;
+        vif.retry_one = 1;
+        vif.commit_chain = f.d.chain[0];
+        void'(q.pop_front());
+        again_pending = 1;
+        again_index = f.index;
+        again_done++;
+        last_commit = -1;
+        work_issued.acc[f.d.chain[0]]  = work_committed.acc[f.d.chain[0]];
+        work_issued.side[f.d.chain[0]] = work_committed.side[f.d.chain[0]];
+        $display("[%0d] retry of chain %0d alone, operation %0d", cycle, f.d.chain, f.index);
       end else if (f.index == sc.retry_at && !retried) begin
         // a retry must not depend on what the failed attempts wrote
         foreach (q[k])
@@ -638,9 +764,11 @@ class SeqEnv;
         q.delete();
         retried = 1;
         next_index = committed_index;
+        work_issued.copy_from(work_committed);
       end else begin
         OpDesc cur = f.d;
         void'(q.pop_front());
+        check_working(work_committed, cur, 0);
         if (f.index == sc.corrupt_at && cur.writes_d()) begin
           // a fault that no concurrent check saw: flip one bit of the committed result
           mem.mem[cur.d_bank][cur.d_addr] ^= 32'h0000_0010;
@@ -715,7 +843,8 @@ class SeqEnv;
       end
       if (d.is_array() && !vif.arr_ready) err("array operation issued without arr_ready");
       if (!d.is_array() && !vif.fadd_ready) err("vector operation issued without fadd_ready");
-      f.index = next_index++;
+      if (again_pending) f.index = again_index;
+      else f.index = next_index++;
       if (issued_desc.exists(f.index)) begin
         if (issued_desc[f.index] != vif.op_desc) err("retried operation differs from the original");
       end else begin
@@ -736,6 +865,7 @@ class SeqEnv;
       last_commit = -1;
       last_issue  = cycle;
       check_rules(d);
+      check_working(work_issued, d, 1);
       flag_lt_v  = 0;
       flag_eq_v  = 0;
       flag_neg_v = 0;
@@ -751,7 +881,9 @@ class SeqEnv;
       else f.done_at = cycle + d.ld + 11;
       foreach (q[k]) if (q[k].done_at >= f.done_at) f.done_at = q[k].done_at + 1;
       f.decide_at = f.done_at + 3;
-      q.push_back(f);
+      if (again_pending && q.size() != 0 && q[0].index > f.index) q.push_front(f);
+      else q.push_back(f);
+      again_pending = 0;
     end
 
     // Exponent reads
@@ -806,6 +938,7 @@ class SeqEnv;
         alarm_streak++;
         q.delete();
         next_index = committed_index;
+        work_issued.copy_from(work_committed);
         retry_pending = 0;
         // the third failure in a row ends the job, as the fault manager policy does
         if (alarm_streak >= 3) abort_at_cycle = cycle + 20;
@@ -838,6 +971,9 @@ class SeqEnv;
       slot_valid[i] = 0;
       slot_len[i]   = 0;
     end
+    work_issued.clear();
+    work_committed.clear();
+    acc_ops = 0;
     out_written = 0;
     out_read = 0;
     out_checked = 0;
@@ -850,6 +986,8 @@ class SeqEnv;
     pairs = 0;
     retry_pending = 0;
     retried = 0;
+    again_pending = 0;
+    again_done = 0;
     last_commit = -1;
     late_issues = 0;
     max_gap = 0;
@@ -937,13 +1075,15 @@ class SeqEnv;
       end
     end
     if (sc.expect_no_ops && ops_issued != 0) err("operations issued for an invalid job");
+    if (got_status == `LKB_STAT_OK && c.op != `LKB_JOB_MONTMUL && acc_ops == 0)
+      err("no operation ran with an accumulator in place");
     if (sc.expect_alarm_src != 0 && last_alarm_src != sc.expect_alarm_src)
       err($sformatf("alarm source %0d, expected %0d", last_alarm_src, sc.expect_alarm_src));
     if (mul_cyc_pulses != mm_committed && sc.expect_status != `LKB_STAT_CANCEL)
       err($sformatf("%0d mul_cyc pulses for %0d MM commits", mul_cyc_pulses, mm_committed));
     $display(
-        "job %-22s %-12s status %0d cycles %0d ops %0d (MM %0d, pairs %0d) alarms seq %0d verify %0d %s",
-        c.name, sc.label, got_status, cycle - start, ops_committed, mm_committed, pairs,
+        "job %-22s %-12s status %0d cycles %0d ops %0d (MM %0d, pairs %0d, acc %0d) alarms seq %0d verify %0d %s",
+        c.name, sc.label, got_status, cycle - start, ops_committed, mm_committed, pairs, acc_ops,
         seq_alarms, verify_alarms, (errors == err0) ? "PASS" : "FAIL");
     if (errors == err0) passed++;
     else failed++;
@@ -988,6 +1128,7 @@ module tb_seq;
       .op_retry     (vif.op_retry),
       .op_abort     (vif.op_abort),
       .commit_chain (vif.commit_chain),
+      .retry_one    (vif.retry_one),
       .stop         (vif.stop),
       .tags_clear   (vif.tags_clear),
       .job_start    (vif.job_start),
@@ -1178,6 +1319,7 @@ module tb_seq;
     sc.retry_at = 12;
     env.run_job(find("modexp_1w"), sc, tag++);
 
+
     // Abort in the middle of a MODEXP
     sc = plain();
     sc.label = "abort";
@@ -1292,6 +1434,19 @@ module tb_seq;
     bad.dbits = 32;
     bad.ebits = 65;
     env.run_job(bad, sc, tag++);
+
+    // Retry of one chain of a pair in the CRT window loop, once on each chain, with the
+    // array-like timing so that the other operation is still running. The operation issued
+    // after the dropped one ends first and must wait for its commit.
+    for (int k = 0; k < 2; k++) begin
+      sc = plain();
+      sc.label = $sformatf("retry-one-%0d", k);
+      sc.again_at = 450 + k;
+      sc.timed = 1;
+      env.run_job(find("crt_4w"), sc, tag++);
+      if (env.again_done != 1) env.err($sformatf("%s: %0d retries of one chain, one expected",
+                                                  sc.label, env.again_done));
+    end
 
     // Decides the exit code
     if (env.errors != 0 && env.failed == 0) env.failed++;
