@@ -15,7 +15,7 @@ What CI runs
 ``make ci`` runs four targets side by side under ``make -j``, with the two
 full-size models started first because they take longest to build.
 ``.ci/run`` installs the packages and then calls it. From a clean clone on
-eight cores it took 6 minutes 59 seconds (44 minutes of CPU time).
+eight cores it took 8 minutes 29 seconds (63 minutes of CPU time).
 
 ==============  ==============================================================
 Target          What it does
@@ -365,8 +365,6 @@ not built yet, or a weakness found by a probe or by reasoning.
   not passed. The digest leaves out the datapath units' state and relies on
   convergence at two successive commits after every operation in flight has
   committed, checked by carrying every 45th converged run to the end.
-- ``make detect-sample`` adds about 5 minutes of wall time to CI because it
-  synthesizes the PE and lkb_fadd.
 - ``test-seq`` fails at seeds 3, 4, 5 and 9 (not the CI seeds 7 and 11) in
   its ``upset-inflight`` scenario: after a flip of the in-flight count, the
   rollback restarts after the oldest operation and the re-issued operation

@@ -78,7 +78,7 @@ detect:
 
 detect-sample: $(addprefix detect-sample-,$(DETECT_UNITS))
 	@test -n "$(DETECT_UNITS)" || { echo "detect-sample: no unit fragments"; exit 1; }
-	@echo "detect-sample: every sampled unit meets the detection target"
+	@echo "detect-sample: every sampled unit met the target or is a listed known issue ($(DETECT_KNOWN_MISS))"
 
 # CI runs the sample with the unit and top-level tests
 TOP_TESTS += detect-sample
