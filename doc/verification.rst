@@ -358,7 +358,7 @@ not built yet, or a weakness found by a probe or by reasoning.
   duplicate control so the duplicate cannot see a fault on it, and link word
   0 to the next PE has no parity check. The PE trace has no retired
   neighbour.
-- ``make campaign-recovery`` does not finish in a working session. Runs
+- ``make campaign-recovery`` takes several hours, and it has not finished. Runs
   retried on one chain never match the fault-free digest again and run to
   the end of the job, about two minutes each, so the last run on the current
   RTL was stopped with 1,802 of 2,000 runs classified and its target check
