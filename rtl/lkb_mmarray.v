@@ -358,21 +358,31 @@ module lkb_mmarray #(
   reg [RING_AW-1:0] ring_wr_reg;
   reg [RING_AW-1:0] ring_rd_reg;
   reg [RING_AW:0] ring_count_reg;
+  reg ring_empty_reg;
+  reg [LINK_W-1:0] ring_head_reg;
   wire head_act = |sc_head_act;
   wire head_zero = sc_head_act[1] ? sc_head_zero[1] : sc_head_zero[0];
   wire ring_pop = head_act && !head_zero;
   wire ring_empty = (ring_count_reg == {(RING_AW + 1) {1'b0}});
+  wire ring_one = (ring_count_reg == {{RING_AW{1'b0}}, 1'b1});
   wire ring_window = |sc_ring_push;
   wire ring_push = ring_window && !(ring_empty && ring_pop);
   wire ring_pop_mem = ring_pop && !ring_empty;
   wire [LINK_W-1:0] ring_in = {ring_carry_par, ring_sum_par, ring_carry, ring_sum};
+  wire [RING_AW:0] ring_count_next = ring_count_reg + {{RING_AW{1'b0}}, ring_push} -
+      {{RING_AW{1'b0}}, ring_pop_mem};
+  wire [RING_AW-1:0] ring_rd_next = (ring_rd_reg == RING_LAST) ? {RING_AW{1'b0}} :
+      ring_rd_reg + 1'b1;
 
   // Words pass straight through while the buffer is empty, so a round can follow 2*NUM_PE cycles
-  // after the previous one
-  wire [LINK_W-1:0] ring_out = ring_empty ? ring_in : ring_mem[ring_rd_reg];
+  // after the previous one. The oldest word is read a cycle ahead into ring_head_reg and the
+  // empty flag has its own flop, because the read at ring_rd_reg and the count compare in front
+  // of PE 0's resolve adder missed 480 MHz at full size.
+  wire [LINK_W-1:0] ring_out = ring_empty_reg ? ring_in : ring_head_reg;
   wire ring_gap_err = ring_window && !ring_valid;
   wire ring_under_err = ring_pop && ring_empty && !ring_window;
   wire ring_over_err = ring_push && !ring_pop_mem && (ring_count_reg == RING_DEPTH[RING_AW:0]);
+  wire ring_flag_err = ring_empty_reg ^ ring_empty;
   wire ring_par_err = ring_pop_mem &&
       (((^ring_out[WW-1:0]) ^ ring_out[2*WW+1]) || ((^ring_out[2*WW:WW]) ^ ring_out[2*WW+2]));
 
@@ -381,15 +391,19 @@ module lkb_mmarray #(
       ring_wr_reg    <= {RING_AW{1'b0}};
       ring_rd_reg    <= {RING_AW{1'b0}};
       ring_count_reg <= {(RING_AW + 1) {1'b0}};
+      ring_empty_reg <= 1'b1;
     end else begin
       if (ring_push)
         ring_wr_reg <= (ring_wr_reg == RING_LAST) ? {RING_AW{1'b0}} : ring_wr_reg + 1'b1;
-      if (ring_pop_mem)
-        ring_rd_reg <= (ring_rd_reg == RING_LAST) ? {RING_AW{1'b0}} : ring_rd_reg + 1'b1;
-      ring_count_reg <= ring_count_reg + {{RING_AW{1'b0}}, ring_push} -
-          {{RING_AW{1'b0}}, ring_pop_mem};
+      if (ring_pop_mem) ring_rd_reg <= ring_rd_next;
+      ring_count_reg <= ring_count_next;
+      ring_empty_reg <= (ring_count_next == {(RING_AW + 1) {1'b0}});
     end
     if (ring_push) ring_mem[ring_wr_reg] <= ring_in;
+
+    // Head word: the incoming word when it becomes the oldest, else the next stored one
+    if (ring_push && (ring_empty || (ring_one && ring_pop_mem))) ring_head_reg <= ring_in;
+    else if (ring_pop_mem) ring_head_reg <= ring_mem[ring_rd_next];
   end
 
   wire head_data = head_act && !head_zero;
@@ -664,7 +678,7 @@ module lkb_mmarray #(
       (((^res_word_reg[WW-1:0]) ^ res_par_reg[0]) || ((^res_word_reg[CSW-1:WW]) ^ res_par_reg[1]));
   wire both_fire_err = (&sc_fire) || (&sc_fix_on) || (&sc_head_act);
   wire multi_emit_err = run_any && (emit_hits == 2'd2);
-  wire ring_ctl_err = run_any && (ring_gap_err || ring_under_err || ring_over_err);
+  wire ring_ctl_err = run_any && (ring_gap_err || ring_under_err || ring_over_err || ring_flag_err);
   wire array_ctl_err = multi_emit_err || ring_ctl_err || res_par_err || both_fire_err ||
       issue_err_reg;
 

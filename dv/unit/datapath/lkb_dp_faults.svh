@@ -217,14 +217,14 @@ task automatic alarm_check_only(lkb_dp_op op, int src, int word, string name);
       "%s: alarm detail %04h, expected the D slot %0d", name, first[`LKB_AL_DETAIL], op.dst.slot));
 endtask
 
-// Flip one bit of the next ring-buffer word to be read while the buffer holds data
+// Flip one bit of the next ring-buffer word to be read while the buffer holds data. That word
+// sits in the head register, read from the buffer a cycle ahead.
 task automatic fault_ring();
   lkb_dp_op op;
   big_t a, b;
   lkb_mm_result r;
   int s = MAX_WORDS;
   int waited = 0;
-  int index;
   if (s + 3 <= 2 * NUM_PE) begin
     score.check(0, "fault_ring: this build never uses the ring buffer");
     return;
@@ -237,8 +237,7 @@ task automatic fault_ring();
       break;
     end
   end
-  index = int'(u_mmarray.ring_rd_reg);
-  u_mmarray.ring_mem[index] <= u_mmarray.ring_mem[index] ^ 1;
+  u_mmarray.ring_head_reg <= u_mmarray.ring_head_reg ^ 1;
   fault_finish(op, a, b, r, `LKB_ASRC_RING, `LKB_ASRC_RING, -1, -1, -1, "fault_ring");
 endtask
 
