@@ -182,6 +182,9 @@ module lkb_mmarray #(
   wire [1:0] sc_head_act;
   wire [1:0] sc_head_first;
   wire [1:0] sc_head_zero;
+  wire [1:0] sc_act_ahead;
+  wire [1:0] sc_first_ahead;
+  wire [1:0] sc_zero_ahead;
   wire [1:0] sc_ring_push;
   wire [1:0] emit_mine;
   wire [1:0] sc_emit_first;
@@ -247,6 +250,9 @@ module lkb_mmarray #(
           .head_act    (sc_head_act[h]),
           .head_first  (sc_head_first[h]),
           .head_zero   (sc_head_zero[h]),
+          .act_ahead   (sc_act_ahead[h]),
+          .first_ahead (sc_first_ahead[h]),
+          .zero_ahead  (sc_zero_ahead[h]),
           .ring_push   (sc_ring_push[h]),
           .emit_mine   (emit_mine[h]),
           .emit_first  (sc_emit_first[h]),
@@ -349,6 +355,12 @@ module lkb_mmarray #(
   wire fix_par_err = (^fix_word_reg) ^ fix_par_reg;
 
   // Ring buffer from slot NUM_PE-1 back to slot 0
+  //
+  // Words pass straight through while the buffer is empty, so a round can follow 2*NUM_PE cycles
+  // after the previous one. Everything that slot 0 takes from the head comes from flops loaded a
+  // cycle ahead, because PE 0 resolves its quotient from these words in the same cycle: the
+  // schedules' head outputs, the oldest stored word and one select each for the fall-through and
+  // the stored word. Every copy is compared with the signal it copies.
   wire ring_valid;
   wire [WW-1:0] ring_sum;
   wire [WW:0] ring_carry;
@@ -360,9 +372,17 @@ module lkb_mmarray #(
   reg [RING_AW:0] ring_count_reg;
   reg ring_empty_reg;
   reg [LINK_W-1:0] ring_head_reg;
-  wire head_act = |sc_head_act;
-  wire head_zero = sc_head_act[1] ? sc_head_zero[1] : sc_head_zero[0];
-  wire ring_pop = head_act && !head_zero;
+  reg [1:0] head_act_reg;
+  reg [1:0] head_first_reg;
+  reg [1:0] head_zero_reg;
+  reg head_through_reg;
+  reg head_stored_reg;
+
+  wire head_act = |head_act_reg;
+  wire head_first = |head_first_reg;
+  wire head_zero = head_act_reg[1] ? head_zero_reg[1] : head_zero_reg[0];
+  wire head_data = head_act && !head_zero;
+  wire ring_pop = head_data;
   wire ring_empty = (ring_count_reg == {(RING_AW + 1) {1'b0}});
   wire ring_one = (ring_count_reg == {{RING_AW{1'b0}}, 1'b1});
   wire ring_window = |sc_ring_push;
@@ -373,16 +393,18 @@ module lkb_mmarray #(
       {{RING_AW{1'b0}}, ring_pop_mem};
   wire [RING_AW-1:0] ring_rd_next = (ring_rd_reg == RING_LAST) ? {RING_AW{1'b0}} :
       ring_rd_reg + 1'b1;
+  wire ring_empty_next = flush || (ring_count_next == {(RING_AW + 1) {1'b0}});
+  wire head_zero_next = sc_act_ahead[1] ? sc_zero_ahead[1] : sc_zero_ahead[0];
+  wire head_data_next = (|sc_act_ahead) && !head_zero_next;
 
-  // Words pass straight through while the buffer is empty, so a round can follow 2*NUM_PE cycles
-  // after the previous one. The oldest word is read a cycle ahead into ring_head_reg and the
-  // empty flag has its own flop, because the read at ring_rd_reg and the count compare in front
-  // of PE 0's resolve adder missed 480 MHz at full size.
   wire [LINK_W-1:0] ring_out = ring_empty_reg ? ring_in : ring_head_reg;
   wire ring_gap_err = ring_window && !ring_valid;
   wire ring_under_err = ring_pop && ring_empty && !ring_window;
   wire ring_over_err = ring_push && !ring_pop_mem && (ring_count_reg == RING_DEPTH[RING_AW:0]);
-  wire ring_flag_err = ring_empty_reg ^ ring_empty;
+  wire ring_copy_err = (ring_empty_reg ^ ring_empty) || (head_act_reg != sc_head_act) ||
+      (head_first_reg != sc_head_first) || (head_zero_reg != sc_head_zero) ||
+      (head_through_reg ^ (head_data && ring_empty_reg)) ||
+      (head_stored_reg ^ (head_data && !ring_empty_reg));
   wire ring_par_err = ring_pop_mem &&
       (((^ring_out[WW-1:0]) ^ ring_out[2*WW+1]) || ((^ring_out[2*WW:WW]) ^ ring_out[2*WW+2]));
 
@@ -391,27 +413,46 @@ module lkb_mmarray #(
       ring_wr_reg    <= {RING_AW{1'b0}};
       ring_rd_reg    <= {RING_AW{1'b0}};
       ring_count_reg <= {(RING_AW + 1) {1'b0}};
-      ring_empty_reg <= 1'b1;
     end else begin
       if (ring_push)
         ring_wr_reg <= (ring_wr_reg == RING_LAST) ? {RING_AW{1'b0}} : ring_wr_reg + 1'b1;
       if (ring_pop_mem) ring_rd_reg <= ring_rd_next;
       ring_count_reg <= ring_count_next;
-      ring_empty_reg <= (ring_count_next == {(RING_AW + 1) {1'b0}});
     end
     if (ring_push) ring_mem[ring_wr_reg] <= ring_in;
 
-    // Head word: the incoming word when it becomes the oldest, else the next stored one
+    // Oldest word: the incoming word when it becomes the oldest, else the next stored one
     if (ring_push && (ring_empty || (ring_one && ring_pop_mem))) ring_head_reg <= ring_in;
     else if (ring_pop_mem) ring_head_reg <= ring_mem[ring_rd_next];
   end
 
-  wire head_data = head_act && !head_zero;
-  wire head_first = |sc_head_first;
-  wire [WW-1:0] head_sum = head_data ? ring_out[WW-1:0] : {WW{1'b0}};
-  wire [WW:0] head_carry = head_data ? ring_out[2*WW:WW] : {(WW + 1) {1'b0}};
-  wire head_sum_par = head_data && ring_out[2*WW+1];
-  wire head_carry_par = head_data && ring_out[2*WW+2];
+  // Head control, a cycle ahead. A flush empties the buffer but the schedules decide the head.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_empty_reg   <= 1'b1;
+      head_act_reg     <= 2'b00;
+      head_first_reg   <= 2'b00;
+      head_zero_reg    <= 2'b00;
+      head_through_reg <= 1'b0;
+      head_stored_reg  <= 1'b0;
+    end else begin
+      ring_empty_reg   <= ring_empty_next;
+      head_act_reg     <= sc_act_ahead;
+      head_first_reg   <= sc_first_ahead;
+      head_zero_reg    <= sc_zero_ahead;
+      head_through_reg <= head_data_next && ring_empty_next;
+      head_stored_reg  <= head_data_next && !ring_empty_next;
+    end
+  end
+
+  wire [WW-1:0] head_sum = (ring_in[WW-1:0] & {WW{head_through_reg}}) |
+      (ring_head_reg[WW-1:0] & {WW{head_stored_reg}});
+  wire [WW:0] head_carry = (ring_in[2*WW:WW] & {(WW + 1) {head_through_reg}}) |
+      (ring_head_reg[2*WW:WW] & {(WW + 1) {head_stored_reg}});
+  wire head_sum_par = (ring_in[2*WW+1] && head_through_reg) ||
+      (ring_head_reg[2*WW+1] && head_stored_reg);
+  wire head_carry_par = (ring_in[2*WW+2] && head_through_reg) ||
+      (ring_head_reg[2*WW+2] && head_stored_reg);
 
   // Slots: the input of slot k is the output of slot k-1, and of the ring head for slot 0
   wire [NUM_PE:0] link_valid;
@@ -678,7 +719,7 @@ module lkb_mmarray #(
       (((^res_word_reg[WW-1:0]) ^ res_par_reg[0]) || ((^res_word_reg[CSW-1:WW]) ^ res_par_reg[1]));
   wire both_fire_err = (&sc_fire) || (&sc_fix_on) || (&sc_head_act);
   wire multi_emit_err = run_any && (emit_hits == 2'd2);
-  wire ring_ctl_err = run_any && (ring_gap_err || ring_under_err || ring_over_err || ring_flag_err);
+  wire ring_ctl_err = run_any && (ring_gap_err || ring_under_err || ring_over_err || ring_copy_err);
   wire array_ctl_err = multi_emit_err || ring_ctl_err || res_par_err || both_fire_err ||
       issue_err_reg;
 

@@ -72,6 +72,9 @@ module lkb_mmsched #(
     output wire head_act,
     output wire head_first,
     output wire head_zero,
+    output wire act_ahead,
+    output wire first_ahead,
+    output wire zero_ahead,
     output wire ring_push,
 
     // Result words of this operation
@@ -501,6 +504,15 @@ module lkb_mmsched #(
   assign head_first = head_go && (head_j == 8'd0);
   assign head_zero  = head_is_zero;
   assign ring_push  = push_start || (push_left_reg != 8'd0);
+
+  // Head outputs of the next cycle, which the array registers for slot 0
+  wire round_ahead = event_ahead && (slot_reg == {SLOT_W{1'b0}});
+  wire head_on_next = !halt && head_go && (head_j + 8'd1 < words_reg);
+  wire [LW-1:0] head_j_next = head_j + 8'd1;
+  wire round0_next = !halt && (round_event ? (iter_reg == 8'd0) : round0_reg);
+  assign act_ahead   = round_ahead || head_on_next;
+  assign first_ahead = round_ahead || (head_on_next && (head_j_next == 8'd0));
+  assign zero_ahead  = round_ahead ? (iter_reg == 8'd0) : round0_next;
 
   // Slot 0 is free for the other chain once every pass placed so far has left its PE. A pass
   // started now on slot k with tail t frees slot k after words + t cycles, which is slot 0 time
