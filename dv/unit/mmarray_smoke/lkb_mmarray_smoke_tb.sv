@@ -493,6 +493,8 @@ module lkb_mmarray_smoke_tb;
       11: fix_count_fault = 1'b1;
       12: force u_mmarray.g_pe[PE_ONE].u_bypass.link2_reg[2*32+1] = 1'b1;
       13: force u_mmarray.g_pe[PE_ONE].u_bypass.op2_reg[32] = 1'b1;
+      14: force u_mmarray.head_stored_reg = 1'b1;
+      15: force u_mmarray.head_act_reg[0] = 1'b0;
       default: ;
     endcase
   endtask
@@ -513,6 +515,8 @@ module lkb_mmarray_smoke_tb;
       11: fix_count_fault = 1'b0;
       12: release u_mmarray.g_pe[PE_ONE].u_bypass.link2_reg[2*32+1];
       13: release u_mmarray.g_pe[PE_ONE].u_bypass.op2_reg[32];
+      14: release u_mmarray.head_stored_reg;
+      15: release u_mmarray.head_act_reg[0];
       default: ;
     endcase
   endtask
@@ -789,6 +793,8 @@ module lkb_mmarray_smoke_tb;
     run_fix_bus_stuck(1'b0);
     run_fix_bus_stuck(1'b1);
     run_fix_mul_fault();
+    run_fault(14, "ring head select copy", `LKB_ASRC_ARR_CTL, 0);
+    run_fault(15, "ring head control copy", `LKB_ASRC_ARR_CTL, 0);
     fault_phase = 1'b0;
     t = new("MM after the probes", `LKB_OP_MM, lim(8) + 1, lim(8) + 1, lim(8));
     run_case(t);
