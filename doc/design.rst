@@ -503,6 +503,19 @@ MAX_WORDS + 3 − 2·NUM_PE (67 in the full build) for every mask the array
 accepts. While it is empty, words pass straight through, so a period of
 2·NUM_PE needs no storage.
 
+PE 0 resolves its quotient from the head word in the cycle it arrives, so
+everything slot 0 takes from the head comes from flops. The oldest stored word
+is read into a head register a cycle before it is needed, and the schedules
+give their head outputs (active, first word, zero round) one cycle early. The
+array registers them, together with one select for the fall-through word and
+one for the stored word, so the head word is one AND-OR gate behind the output
+of slot NUM_PE-1 and the head register.
+Each of these flops is compared every cycle with the signal it copies (the
+empty flag with the count, the head outputs with the schedules' own, the
+selects with the head state), and a mismatch raises ``ARR_CTL``. The stored
+words keep their parity through the head register, which is checked when the
+word is taken.
+
 Retirement
 ~~~~~~~~~~
 
