@@ -49,6 +49,7 @@ module lkb_seq_step_eqv (
   logic                  gold_count_bad;
   logic                  gold_ucode_bad;
   logic                  gold_win_bad;
+  logic                  gold_frame_bad;
 
   lkb_seq_step u_gold (
       .clk      (clk),
@@ -88,7 +89,8 @@ module lkb_seq_step_eqv (
       .rd_data  (rd_data),
       .count_bad(gold_count_bad),
       .ucode_bad(gold_ucode_bad),
-      .win_bad  (gold_win_bad)
+      .win_bad  (gold_win_bad),
+      .frame_bad(gold_frame_bad)
   );
 
   // Mutant
@@ -106,6 +108,7 @@ module lkb_seq_step_eqv (
   logic                  gate_count_bad;
   logic                  gate_ucode_bad;
   logic                  gate_win_bad;
+  logic                  gate_frame_bad;
 
   lkb_seq_step_m u_gate (
       .clk      (clk),
@@ -145,7 +148,8 @@ module lkb_seq_step_eqv (
       .rd_data  (rd_data),
       .count_bad(gate_count_bad),
       .ucode_bad(gate_ucode_bad),
-      .win_bad  (gate_win_bad)
+      .win_bad  (gate_win_bad),
+      .frame_bad(gate_frame_bad)
   );
 
   // Start in reset
@@ -158,7 +162,7 @@ module lkb_seq_step_eqv (
       (gold_reread == gate_reread) && (gold_exp_busy == gate_exp_busy) &&
       (gold_rd_req == gate_rd_req) && (gold_rd_row == gate_rd_row) &&
       (gold_count_bad == gate_count_bad) && (gold_ucode_bad == gate_ucode_bad) &&
-      (gold_win_bad == gate_win_bad);
+      (gold_win_bad == gate_win_bad) && (gold_frame_bad == gate_frame_bad);
 
   // Invariant. A step-state vector (pc, ret, sctx, acc0, acc1, dbl, tab, win,
   // wmode, wact) of the mutant equals the product's, except that while its pc
@@ -199,6 +203,26 @@ module lkb_seq_step_eqv (
     u_gate.wact_reg
   };
 
+  // Each frame copy holds its own frame inverted
+  wire [23:0] gold_frame = {
+    u_gold.ret_reg,
+    u_gold.sctx_reg,
+    u_gold.acc0_reg,
+    u_gold.acc1_reg,
+    u_gold.wmode_reg,
+    u_gold.wact_reg
+  };
+  wire [23:0] gate_frame = {
+    u_gate.ret_reg,
+    u_gate.sctx_reg,
+    u_gate.acc0_reg,
+    u_gate.acc1_reg,
+    u_gate.wmode_reg,
+    u_gate.wact_reg
+  };
+  wire frames_ok = (u_gold.u_frame_mirror.copy_b_reg == ~gold_frame) &&
+      (u_gate.u_frame_mirror.copy_b_reg == ~gate_frame);
+
   wire live_ok = vector_ok(gold_live, gate_live);
   wire ck0_ok = vector_ok(u_gold.ck0_reg, u_gate.ck0_reg);
   wire ck1_ok = vector_ok(u_gold.ck1_reg, u_gate.ck1_reg);
@@ -212,7 +236,8 @@ module lkb_seq_step_eqv (
       (u_gold.u_exp.pipe_copy_reg == u_gate.u_exp.pipe_copy_reg) &&
       (u_gold.u_exp.pipe_sel_reg == u_gate.u_exp.pipe_sel_reg) &&
       (u_gold.u_exp.pipe_valid_reg == u_gate.u_exp.pipe_valid_reg) &&
-      (u_gold.u_exp.received_reg == u_gate.u_exp.received_reg) &&
+      (u_gold.u_exp.kind_b_reg == u_gate.u_exp.kind_b_reg) &&
+      (u_gold.u_exp.index_b_reg == u_gate.u_exp.index_b_reg) &&
       (u_gold.u_twin.dbl_b_reg == u_gate.u_twin.dbl_b_reg) &&
       (u_gold.u_twin.pc_b_reg == u_gate.u_twin.pc_b_reg) &&
       (u_gold.u_twin.tab_b_reg == u_gate.u_twin.tab_b_reg) &&
@@ -234,6 +259,7 @@ module lkb_seq_step_eqv (
       assert (vectors_ok);
       assert (parity_ok);
       assert (rest_equal);
+      assert (frames_ok);
 `endif
     end
   end
