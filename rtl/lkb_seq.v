@@ -95,6 +95,7 @@ module lkb_seq #(
   localparam [3:0] AR_UCODE = 4'd8;
   localparam [3:0] AR_FRAME = 4'd9;
   localparam [3:0] AR_DESC = 4'd10;
+  localparam [3:0] AR_FLIGHT = 4'd11;
 
   // Output region
   localparam [`LKB_ROW_W-1:0] ROW_OFF_OUT = 11'd128;
@@ -106,6 +107,7 @@ module lkb_seq #(
   localparam DW = 9;
   localparam IW = `LKB_JOBOP_W + `LKB_IOSLOT_W + `LKB_KSLOT_W + `LKB_TAG_W;
   localparam JW = 1 + `LKB_STAT_W + IW;
+  localparam ENTRY_W = 9;
 
   // Registers
   (* fsm_encoding = "none" *) reg [6:0] state_reg;
@@ -126,6 +128,11 @@ module lkb_seq #(
   reg [1:0] fl_hb_reg;
   reg [5:0] fl_dst0_reg;
   reg [5:0] fl_dst1_reg;
+  reg [1:0] fl_chain_next;
+  reg [1:0] fl_mm_next;
+  reg [1:0] fl_hb_next;
+  reg [5:0] fl_dst0_next;
+  reg [5:0] fl_dst1_next;
 
   // Descriptors in flight with parity, for a retry of one chain
   reg [`LKB_OP_W-1:0] fl_desc0_reg;
@@ -270,6 +277,18 @@ module lkb_seq #(
       .uncorrectable(opcnt_bad)
   );
 
+  // Count of operations in flight as both copies give it. An issue needs both copies to
+  // agree, so a flipped count can never let a third operation out or move a checkpoint
+  // that still belongs to an operation in flight. The fault manager never commits with
+  // nothing in flight, so at a commit one flipped bit is decoded: the count is two when
+  // either copy says two, and one otherwise.
+  wire flight_none = (inflight_reg == 2'd0) && (inflight_b_reg == 2'd3);
+  wire flight_one = (inflight_reg == 2'd1) && (inflight_b_reg == 2'd2);
+  wire flight_any = (inflight_reg != 2'd0) || (inflight_b_reg != 2'd3);
+  wire flight_two = (inflight_reg == 2'd2) || (inflight_b_reg == 2'd1);
+  wire flight_second = inflight_reg[1] || !inflight_b_reg[1];
+  wire [1:0] flight_count = flight_two ? 2'd2 : (flight_none ? 2'd0 : 2'd1);
+
   // Step engine
   wire [`LKB_OP_W-1:0] step_desc;
   wire step_op;
@@ -313,7 +332,7 @@ module lkb_seq #(
       .prep     (state_reg == S_PREP),
       .issue    (issue_go),
       .commit   (commit_go),
-      .inflight (inflight_reg),
+      .inflight (flight_count),
       .rollback (rollback),
       .desc     (step_desc),
       .op_step  (step_op),
@@ -353,10 +372,11 @@ module lkb_seq #(
       (state_reg == S_DONE);
   wire running = (state_reg == S_PREP) || (state_reg == S_ISSUE) || (state_reg == S_EREAD);
 
-  // One flipped bit of a state that has no operation to roll back is put right from the
+  // One flipped bit of a state that has no operation in flight is put right from the
   // nearest code instead of raising SEQ, because lkb_fmgr answers an alarm there with a
-  // flush alone and lkb_seq would stay halted. The halt and the running states still
-  // raise SEQ, because a retry, abort or commit in that cycle would be lost.
+  // flush alone and lkb_seq would stay halted. A code next to HALT also takes the retry
+  // or abort of its cycle as HALT would. The running states still raise SEQ, because a
+  // commit in that cycle would be lost.
   function one_off;
     input [6:0] code;
     input [6:0] state;
@@ -367,7 +387,8 @@ module lkb_seq #(
     end
   endfunction
 
-  wire [6:0] state_fixed = one_off(
+  wire halt_near = one_off(state_reg, S_HALT);
+  wire [6:0] state_fixed = halt_near ? S_HALT : one_off(
       state_reg, S_IDLE
   ) ? S_IDLE : one_off(
       state_reg, S_CHK
@@ -381,6 +402,10 @@ module lkb_seq #(
       state_reg, S_DONE
   ) ? S_DONE : 7'd0;
   wire state_fixable = (state_fixed != 7'd0);
+
+  // States that take a retry or an abort from lkb_fmgr
+  wire job_live = running || (state_reg == S_HALT) || halt_near || (!state_ok && !state_fixable);
+
   wire flight_bad = (inflight_reg != ~inflight_b_reg) || (inflight_reg == 2'd3);
 
   // The verification flags are held a second time inverted. One flip of either would
@@ -389,19 +414,61 @@ module lkb_seq #(
   wire flags_bad = (inflight_reg != 2'd0) && ((fl_veri_reg[0] != !fl_veri_b_reg[0]) ||
       ((inflight_reg == 2'd2) && (fl_veri_reg[1] != !fl_veri_b_reg[1])) || (eq_reg != !eq_b_reg));
 
+  // The record of each operation in flight (chain, MM, HB access, destination slot) has
+  // a complemented copy. A flipped record could let an MM join, or an exponent read
+  // start, against the rules, so a record that differs from its copy blocks both in the
+  // cycle of the flip, and the alarm follows.
+  wire [2*ENTRY_W-1:0] flight_live = {
+    fl_chain_reg[1],
+    fl_mm_reg[1],
+    fl_hb_reg[1],
+    fl_dst1_reg,
+    fl_chain_reg[0],
+    fl_mm_reg[0],
+    fl_hb_reg[0],
+    fl_dst0_reg
+  };
+  wire [2*ENTRY_W-1:0] flight_copy;
+
+  lkb_seq_mirror #(
+      .WIDTH(2 * ENTRY_W)
+  ) u_flight_mirror (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(1'b1),
+      .next({
+        fl_chain_next[1],
+        fl_mm_next[1],
+        fl_hb_next[1],
+        fl_dst1_next,
+        fl_chain_next[0],
+        fl_mm_next[0],
+        fl_hb_next[0],
+        fl_dst0_next
+      }),
+      .copy(flight_copy)
+  );
+
+  wire entry0_bad = (flight_live[ENTRY_W-1:0] != flight_copy[ENTRY_W-1:0]);
+  wire entry1_bad = (flight_live[2*ENTRY_W-1:ENTRY_W] != flight_copy[2*ENTRY_W-1:ENTRY_W]);
+  wire entries_bad = (flight_any && entry0_bad) || (flight_second && entry1_bad);
+
   // Issue of the prepared operation. An MM may join an MM of the other chain that
-  // writes none of its sources. The duplicate checks stay off this path: an issue in
-  // the cycle of a sequencer alarm is flushed by the fault manager and issued again
-  // after the rollback.
-  wire join_ok = (inflight_reg == 2'd1) && nxt_mm && fl_mm_reg[0] &&
+  // writes none of its sources. Of the duplicate checks only the count and the record
+  // in flight gate the issue, because a flip there would move a checkpoint or break the
+  // join rule before its alarm. An issue in the cycle of any other sequencer alarm is
+  // flushed by the fault manager and issued again after the rollback.
+  wire join_ok = flight_one && !entry0_bad && nxt_mm && fl_mm_reg[0] &&
       (nxt_chain != fl_chain_reg[0]) && (nxt_a[`LKB_OPND_SLOT] != fl_dst0_reg) &&
       (nxt_b[`LKB_OPND_SLOT] != fl_dst0_reg);
   assign issue_go = (state_reg == S_ISSUE) && !stop && !op_retry && !op_abort && !again_reg &&
-      (nxt_arr ? arr_ready : fadd_ready) && ((inflight_reg == 2'd0) || join_ok);
-  assign commit_go = op_commit && (inflight_reg != 2'd0) && running;
-  assign rollback = op_retry && !retry_one && (state_reg != S_IDLE) && (state_reg != S_CHK) &&
-      (state_reg != S_CLEAR) && (state_reg != S_CLRW) && (state_reg != S_OPEN) &&
-      (state_reg != S_DONE);
+      (nxt_arr ? arr_ready : fadd_ready) && (flight_none || join_ok);
+
+  // The fault manager can still commit in the cycle our alarm reaches it. We are halted
+  // then and drop that commit, and the rollback issues the operation again.
+  assign commit_go = op_commit && flight_any && running;
+  assign rollback = op_retry && !retry_one && job_live;
+  wire abort_go = op_abort && job_live;
 
   // Retry of one chain: its operation goes again while the other one stays in flight
   wire [`LKB_OP_W-1:0] again_desc = again_sel_reg ? fl_desc1_reg : fl_desc0_reg;
@@ -417,7 +484,8 @@ module lkb_seq #(
 
   // Exponent reads never meet an operation on HB
   assign exp_allow = !stop && !(issue_go && nxt_hb) && !again_reg &&
-      !((inflight_reg != 2'd0) && fl_hb_reg[0]) && !((inflight_reg == 2'd2) && fl_hb_reg[1]);
+      !(flight_any && (fl_hb_reg[0] || entry0_bad)) &&
+      !(flight_second && (fl_hb_reg[1] || entry1_bad));
 
   // Next state
   always @* begin
@@ -463,7 +531,7 @@ module lkb_seq #(
             desc_next  = step_desc;
             state_next = S_ISSUE;
           end
-        end else if (step_finish && (inflight_reg == 2'd0)) begin
+        end else if (step_finish && flight_none) begin
           if (opcnt == len_expc) begin
             state_next = S_OPEN;
           end else begin
@@ -481,12 +549,8 @@ module lkb_seq #(
         if (!exp_busy) state_next = S_PREP;
       end
 
-      S_HALT: begin
-        if (op_abort) begin
-          state_next  = S_CLEAR;
-          status_next = vfail_held ? `LKB_STAT_VERIFY : `LKB_STAT_FAULT;
-        end
-      end
+      // Left by the retry or abort below
+      S_HALT: state_next = S_HALT;
 
       S_CLEAR: state_next = S_CLRW;
 
@@ -520,12 +584,6 @@ module lkb_seq #(
         al_src     = `LKB_ASRC_VERIFY;
         vfail_next = 1'b1;
       end
-    end
-
-    // The fault manager gives up on the operations in flight
-    if (op_abort && running) begin
-      state_next  = S_CLEAR;
-      status_next = `LKB_STAT_FAULT;
     end
 
     // Rollback to the oldest operation in flight, or to the last commit. A failed
@@ -564,6 +622,9 @@ module lkb_seq #(
     end else if (running && (count_bad || flight_bad || flags_bad)) begin
       al_fire = 1'b1;
       al_why  = AR_COUNT;
+    end else if (running && entries_bad) begin
+      al_fire = 1'b1;
+      al_why  = AR_FLIGHT;
     end else if (running && ucode_bad) begin
       al_fire = 1'b1;
       al_why  = AR_UCODE;
@@ -582,6 +643,14 @@ module lkb_seq #(
     end
     if (al_fire) state_next = S_HALT;
 
+    // The fault manager gives up on the job. Its abort wins over an alarm of the same
+    // cycle and is taken in HALT and next to it, because lkb_fmgr sends nothing after
+    // it and lkb_seq would stay halted.
+    if (abort_go) begin
+      state_next  = S_CLEAR;
+      status_next = vfail_held ? `LKB_STAT_VERIFY : `LKB_STAT_FAULT;
+    end
+
     // Stop wins over everything. An abort that reaches the lock threshold comes
     // with the stop, and the job still reports its abort status; the sweep that
     // follows clears the output slot.
@@ -589,6 +658,34 @@ module lkb_seq #(
       state_next = S_DONE;
       if (op_abort) status_next = vfail_held ? `LKB_STAT_VERIFY : `LKB_STAT_FAULT;
       else status_next = `LKB_STAT_CANCEL;
+    end
+  end
+
+  // Records of the operations in flight, oldest first
+  always @* begin
+    fl_chain_next = fl_chain_reg;
+    fl_mm_next    = fl_mm_reg;
+    fl_hb_next    = fl_hb_reg;
+    fl_dst0_next  = fl_dst0_reg;
+    fl_dst1_next  = fl_dst1_reg;
+    if (running && !rollback) begin
+      if (commit_go) begin
+        fl_chain_next[0] = fl_chain_reg[1];
+        fl_mm_next[0]    = fl_mm_reg[1];
+        fl_hb_next[0]    = fl_hb_reg[1];
+        fl_dst0_next     = fl_dst1_reg;
+      end
+      if (issue_go && (flight_none || commit_go)) begin
+        fl_chain_next[0] = nxt_chain;
+        fl_mm_next[0]    = nxt_mm;
+        fl_hb_next[0]    = nxt_hb;
+        fl_dst0_next     = nxt_d[`LKB_OPND_SLOT];
+      end else if (issue_go) begin
+        fl_chain_next[1] = nxt_chain;
+        fl_mm_next[1]    = nxt_mm;
+        fl_hb_next[1]    = nxt_hb;
+        fl_dst1_next     = nxt_d[`LKB_OPND_SLOT];
+      end
     end
   end
 
@@ -631,32 +728,25 @@ module lkb_seq #(
         inflight_reg   <= inflight_reg - {1'b0, commit_go} + {1'b0, issue_go};
         inflight_b_reg <= inflight_b_reg + {1'b0, commit_go} - {1'b0, issue_go};
         if (commit_go) begin
-          fl_chain_reg[0] <= fl_chain_reg[1];
-          fl_mm_reg[0]    <= fl_mm_reg[1];
-          fl_veri_reg[0]  <= fl_veri_reg[1];
-          fl_hb_reg[0]    <= fl_hb_reg[1];
-          fl_dst0_reg     <= fl_dst1_reg;
-          fl_desc0_reg    <= fl_desc1_reg;
-          fl_dpar_reg[0]  <= fl_dpar_reg[1];
+          fl_veri_reg[0] <= fl_veri_reg[1];
+          fl_desc0_reg   <= fl_desc1_reg;
+          fl_dpar_reg[0] <= fl_dpar_reg[1];
         end
-        if (issue_go && ((inflight_reg == 2'd0) || commit_go)) begin
-          fl_chain_reg[0] <= nxt_chain;
-          fl_mm_reg[0]    <= nxt_mm;
-          fl_veri_reg[0]  <= step_verify;
-          fl_hb_reg[0]    <= nxt_hb;
-          fl_dst0_reg     <= nxt_d[`LKB_OPND_SLOT];
-          fl_desc0_reg    <= desc_reg;
-          fl_dpar_reg[0]  <= ^desc_reg;
+        if (issue_go && (flight_none || commit_go)) begin
+          fl_veri_reg[0] <= step_verify;
+          fl_desc0_reg   <= desc_reg;
+          fl_dpar_reg[0] <= ^desc_reg;
         end else if (issue_go) begin
-          fl_chain_reg[1] <= nxt_chain;
-          fl_mm_reg[1]    <= nxt_mm;
-          fl_veri_reg[1]  <= step_verify;
-          fl_hb_reg[1]    <= nxt_hb;
-          fl_dst1_reg     <= nxt_d[`LKB_OPND_SLOT];
-          fl_desc1_reg    <= desc_reg;
-          fl_dpar_reg[1]  <= ^desc_reg;
+          fl_veri_reg[1] <= step_verify;
+          fl_desc1_reg   <= desc_reg;
+          fl_dpar_reg[1] <= ^desc_reg;
         end
       end
+      fl_chain_reg <= fl_chain_next;
+      fl_mm_reg    <= fl_mm_next;
+      fl_hb_reg    <= fl_hb_next;
+      fl_dst0_reg  <= fl_dst0_next;
+      fl_dst1_reg  <= fl_dst1_next;
 
       // Retry of one chain, held until the datapath takes it. A commit of the older
       // operation moves the saved one to the front.
@@ -678,15 +768,20 @@ module lkb_seq #(
       else mc0_reg <= mc0_reg + 1'b1;
       if (op_issue && op_desc[`LKB_OP_CHAIN]) mc1_reg <= {{(`LKB_CYC_W - 1) {1'b0}}, 1'b1};
       else mc1_reg <= mc1_reg + 1'b1;
-      mcv_reg <= commit_go && fl_mm_reg[0] && !op_abort && !op_retry && !stop;
-      mcy_reg <= fl_chain_reg[0] ? mc1_reg : mc0_reg;
+
+      // The multiplication count takes the opcode from the saved descriptor and the chain
+      // from the commit, so that a flight record flipped in the cycle of its commit
+      // cannot drop the count or report the other chain's.
+      mcv_reg <= commit_go && (fl_desc0_reg[`LKB_OP_CODE] == `LKB_OP_MM) && !op_abort &&
+          !op_retry && !stop;
+      mcy_reg <= commit_chain ? mc1_reg : mc0_reg;
 
       if (op_issue) eq_reg <= 1'b0;
       else if (fadd_done) eq_reg <= flag_eq;
 
       clr_seen_reg <= (state_reg == S_CLRW);
 
-      al_valid_reg <= al_fire && (state_reg != S_HALT) && !stop;
+      al_valid_reg <= al_fire && !abort_go && (state_reg != S_HALT) && !stop;
       al_reg <= {
         al_fire ? al_src : `LKB_ASRC_NONE,
         1'b0,
@@ -711,7 +806,7 @@ module lkb_seq #(
     end else begin
       if (!rollback && running) begin
         if (commit_go) fl_veri_b_reg[0] <= fl_veri_b_reg[1];
-        if (issue_go && ((inflight_reg == 2'd0) || commit_go)) fl_veri_b_reg[0] <= !step_verify;
+        if (issue_go && (flight_none || commit_go)) fl_veri_b_reg[0] <= !step_verify;
         else if (issue_go) fl_veri_b_reg[1] <= !step_verify;
       end
 

@@ -60,6 +60,7 @@ interface seq_if;
   logic                     alarm_valid;
   logic [ `LKB_ALARM_W-1:0] alarm;
   int                       inject_kind;
+  int                       halt_hits;
 endinterface
 
 class SeqCase;
@@ -100,6 +101,12 @@ class Scenario;
   int stop_at = -1;
   int force_at = -1;
   int force_kind = 0;
+  // the flip waits for two operations in flight
+  bit force_pair = 0;
+  // flip one bit of the HALT state code in the cycle of the retry (1) or the abort (2)
+  int halt_flip = 0;
+  int expect_reason = 0;
+  int expect_seq_alarms = -1;
   int expect_status = `LKB_STAT_OK;
   int expect_alarm_src = 0;
   bit expect_no_ops = 0;
@@ -301,9 +308,20 @@ class SeqEnv;
   int sweep_until;
   int seq_alarms;
   int alarm_streak;
+  // after its abort the fault manager answers an alarm with a flush alone
+  bit job_aborted;
   int verify_alarms;
   int last_alarm_src;
   int last_alarm_reason;
+  int first_alarm_reason;
+
+  // A commit in the cycle of a SEQ alarm reaches lkb_seq already halted. lkb_seq drops
+  // it and issues that operation again after the rollback, so we undo it here.
+  bit undo_valid;
+  int undo_index;
+  bit undo_mm;
+  bit undo_out[3];
+  WorkSlots undo_work;
 
   // Read port and clear
   int rd_pipe_at[$];
@@ -330,6 +348,7 @@ class SeqEnv;
     mem = new();
     work_issued = new();
     work_committed = new();
+    undo_work = new();
     errors = 0;
     passed = 0;
     failed = 0;
@@ -702,6 +721,7 @@ class SeqEnv;
     vif.retry_one = 0;
     vif.op_abort = 0;
     vif.rd_valid = 0;
+    undo_valid = 0;
     vif.sweep_busy = (cycle < sweep_until);
     vif.stop = (cycle >= stop_from && cycle < stop_until);
     vif.arr_ready = full_ready || ($urandom_range(0, 9) < 8);
@@ -738,6 +758,7 @@ class SeqEnv;
       InFlight f = q[0];
       if (f.index == sc.abort_at) begin
         vif.op_abort = 1;
+        job_aborted = 1;
         q.delete();
       end else if (sc.again_at >= 0 && again_done == 0 && q.size() == 2 &&
                    f.index >= sc.again_at) begin
@@ -768,6 +789,11 @@ class SeqEnv;
       end else begin
         OpDesc cur = f.d;
         void'(q.pop_front());
+        undo_valid = 1;
+        undo_index = f.index;
+        undo_mm = (cur.code == `LKB_OP_MM);
+        undo_out = '{out_written, out_read, out_checked};
+        undo_work.copy_from(work_committed);
         check_working(work_committed, cur, 0);
         if (f.index == sc.corrupt_at && cur.writes_d()) begin
           // a fault that no concurrent check saw: flip one bit of the committed result
@@ -816,6 +842,7 @@ class SeqEnv;
     if (cycle == abort_at_cycle) begin
       vif.op_abort   = 1;
       abort_at_cycle = -1;
+      job_aborted    = 1;
     end
 
     #1;
@@ -933,9 +960,23 @@ class SeqEnv;
       last_alarm_src = int'(vif.alarm[`LKB_AL_SRC]);
       last_alarm_reason = int'(vif.alarm[15:12]);
       $display("[%0d] alarm src %0d detail %h", cycle, last_alarm_src, vif.alarm[`LKB_AL_DETAIL]);
-      if (last_alarm_src == `LKB_ASRC_SEQ) begin
+      if (first_alarm_reason < 0) first_alarm_reason = last_alarm_reason;
+      if (job_aborted) begin
+        $display("[%0d] alarm after the abort, flush only", cycle);
+      end else if (last_alarm_src == `LKB_ASRC_SEQ) begin
         seq_alarms++;
         alarm_streak++;
+        if (undo_valid) begin
+          committed_index = undo_index;
+          work_committed.copy_from(undo_work);
+          {out_written, out_read, out_checked} = {undo_out[0], undo_out[1], undo_out[2]};
+          ops_committed--;
+          if (undo_mm) begin
+            mm_committed--;
+            void'(mm_expect_cyc.pop_back());
+          end
+          $display("[%0d] commit of operation %0d in the alarm cycle dropped", cycle, undo_index);
+        end
         q.delete();
         next_index = committed_index;
         work_issued.copy_from(work_committed);
@@ -949,6 +990,13 @@ class SeqEnv;
       end else begin
         err("alarm with an unexpected source");
       end
+    end
+
+    // The flip is applied in the next cycle, the one that carries the retry or abort
+    if ((sc.halt_flip == 1 && retry_at_cycle == cycle + 1) ||
+        (sc.halt_flip == 2 && abort_at_cycle == cycle + 1)) begin
+      vif.inject_kind = 30;
+      sc.halt_flip = 0;
     end
   endtask
 
@@ -964,6 +1012,8 @@ class SeqEnv;
     bit done = 0;
     bit [31:0] got_status;
     big_t got;
+    int halt_planned = sc.halt_flip;
+    int halt_hits0 = vif.halt_hits;
 
     load_job(c, kslot, ioslot);
     desc = make_desc(c, kslot, ioslot, tag);
@@ -998,9 +1048,11 @@ class SeqEnv;
     slot_open_seen = 0;
     seq_alarms = 0;
     alarm_streak = 0;
+    job_aborted = 0;
     verify_alarms = 0;
     last_alarm_src = 0;
     last_alarm_reason = 0;
+    first_alarm_reason = -1;
     retry_at_cycle = -1;
     abort_at_cycle = -1;
     stop_from = -1;
@@ -1031,7 +1083,8 @@ class SeqEnv;
         stop_until  = cycle + 4;
         sweep_until = cycle + 30;
       end
-      if (sc.force_at >= 0 && ops_issued == sc.force_at + 1 && q.size() != 0) begin
+      if (sc.force_at >= 0 && ops_issued >= sc.force_at + 1 && q.size() >= (sc.force_pair ? 2 : 1))
+          begin
         vif.inject_kind = sc.force_kind;
         sc.force_at = -1;
       end
@@ -1079,6 +1132,13 @@ class SeqEnv;
       err("no operation ran with an accumulator in place");
     if (sc.expect_alarm_src != 0 && last_alarm_src != sc.expect_alarm_src)
       err($sformatf("alarm source %0d, expected %0d", last_alarm_src, sc.expect_alarm_src));
+    if (sc.expect_reason != 0 && first_alarm_reason != sc.expect_reason)
+      err($sformatf("first alarm reason %0d, expected %0d", first_alarm_reason, sc.expect_reason));
+    if (sc.expect_seq_alarms >= 0 && seq_alarms != sc.expect_seq_alarms)
+      err($sformatf("%0d SEQ alarms, expected %0d", seq_alarms, sc.expect_seq_alarms));
+    if (sc.force_at >= 0) err("the planned flip never found its moment");
+    if (halt_planned != 0 && vif.halt_hits != halt_hits0 + 1)
+      err("the planned HALT flip did not land in HALT at its retry or abort");
     if (mul_cyc_pulses != mm_committed && sc.expect_status != `LKB_STAT_CANCEL)
       err($sformatf("%0d mul_cyc pulses for %0d MM commits", mul_cyc_pulses, mm_committed));
     $display(
@@ -1163,6 +1223,9 @@ module tb_seq;
 
   // Single-cycle upsets of sequencer state
   logic [1:0] inflight_flipped;
+  logic [1:0] flight_bits;
+  logic [5:0] slot_bits;
+  logic [6:0] state_bits;
 
   task automatic inject(int kind);
     inflight_flipped = dut.inflight_reg ^ 2'd1;
@@ -1186,6 +1249,42 @@ module tb_seq;
         force dut.inflight_reg = inflight_flipped;
         @(negedge clk);
         release dut.inflight_reg;
+      end
+
+      // Records of the operations in flight, flipped for one clock edge only: the
+      // register keeps the flipped value after the release until its next write
+      5: begin
+        flight_bits = dut.fl_mm_reg ^ 2'd1;
+        force dut.fl_mm_reg = flight_bits;
+        #1 release dut.fl_mm_reg;
+      end
+      6: begin
+        flight_bits = dut.fl_hb_reg ^ 2'd1;
+        force dut.fl_hb_reg = flight_bits;
+        #1 release dut.fl_hb_reg;
+      end
+      7: begin
+        slot_bits = dut.fl_dst0_reg ^ 6'd4;
+        force dut.fl_dst0_reg = slot_bits;
+        #1 release dut.fl_dst0_reg;
+      end
+      8: begin
+        slot_bits = dut.fl_dst1_reg ^ 6'd4;
+        force dut.fl_dst1_reg = slot_bits;
+        #1 release dut.fl_dst1_reg;
+      end
+      9: begin
+        flight_bits = dut.fl_chain_reg ^ 2'd1;
+        force dut.fl_chain_reg = flight_bits;
+        #1 release dut.fl_chain_reg;
+      end
+
+      // One bit of the HALT code, for the edge that takes the retry or abort
+      30: begin
+        if (dut.state_reg == 7'b0001111) vif.halt_hits++;
+        state_bits = dut.state_reg ^ 7'b0000100;
+        force dut.state_reg = state_bits;
+        #1 release dut.state_reg;
       end
       default: begin
         // 10 to 15: one bit of a held job-state word, 20 to 25: two bits of it
@@ -1247,6 +1346,7 @@ module tb_seq;
   endtask
 
   initial vif.inject_kind = 0;
+  initial vif.halt_hits = 0;
   always @(negedge clk) begin
     if (vif.inject_kind != 0) begin
       automatic int kind = vif.inject_kind;
@@ -1379,7 +1479,48 @@ module tb_seq;
     sc.force_at = 300;
     sc.force_kind = 4;
     sc.expect_alarm_src = `LKB_ASRC_SEQ;
+    sc.expect_reason = 1;
     env.run_job(find("crt_2w_msg1"), sc, tag++);
+
+    // A flipped record of an operation in flight differs from its complemented copy in
+    // the cycle of the flip, and the job recovers by rollback
+    for (int k = 5; k <= 9; k++) begin
+      string names[5] = '{"mm", "hb", "dst0", "dst1", "chain"};
+      sc = plain();
+      sc.label = $sformatf("flip-fl-%s", names[k-5]);
+      sc.force_at = 260 + 10 * k;
+      sc.force_kind = k;
+      sc.force_pair = (k == 8);
+      sc.expect_alarm_src = `LKB_ASRC_SEQ;
+      sc.expect_reason = 11;
+      env.run_job(find("crt_2w_msg1"), sc, tag++);
+    end
+
+    // One flipped bit of the HALT code in the cycle of the retry or of the abort. The
+    // retry rolls back with no second alarm, and the abort still ends the job.
+    sc = plain();
+    sc.label = "halt-flip-retry";
+    sc.force_at = 20;
+    sc.force_kind = 1;
+    sc.halt_flip = 1;
+    sc.expect_alarm_src = `LKB_ASRC_SEQ;
+    sc.expect_seq_alarms = 1;
+    env.run_job(find("crt_1w_p_lt_q"), sc, tag++);
+    sc = plain();
+    sc.label = "halt-flip-verify";
+    sc.corrupt_at = 600;
+    sc.halt_flip = 2;
+    sc.expect_status = `LKB_STAT_VERIFY;
+    sc.expect_alarm_src = `LKB_ASRC_VERIFY;
+    env.run_job(find("crt_4w"), sc, tag++);
+    sc = plain();
+    sc.label = "halt-flip-fault";
+    sc.force_at = 211;
+    sc.force_kind = 23;
+    sc.halt_flip = 2;
+    sc.expect_status = `LKB_STAT_FAULT;
+    sc.expect_alarm_src = `LKB_ASRC_SEQ;
+    env.run_job(find("crt_2w_msg0"), sc, tag++);
 
     // Held job state: one flipped bit is corrected and the job ends as usual, two
     // flipped bits in one word end the job with a fault
