@@ -940,6 +940,21 @@ of the datapath is all committed and becomes the restart point. On
 issues again from the oldest. With a window active it first reads the current
 rows again in line.
 
+The count of operations in flight decides which checkpoint an issue or a
+commit writes, so there it is read from both of its copies. An operation
+issues only while the two copies agree. lkb_fmgr never commits with nothing
+in flight, so at a commit one flipped bit can be decoded: the count is two
+when either copy says two, and one otherwise. A flipped count therefore
+raises SEQ but never moves the restart point past an operation that has not
+committed.
+
+lkb_seq takes a commit only while it runs. Its alarm leaves through a
+register, so lkb_fmgr can still commit in the cycle the alarm reaches it,
+when lkb_seq has already halted. lkb_seq drops that commit, and the rollback
+issues the operation again. The second run gives the same result because no
+operation writes a slot it reads, and the count of committed operations
+stays right because the dropped commit was never counted.
+
 A retry of one chain (``op_retry`` with ``retry_one``) restores nothing. The
 descriptor of each operation in flight is kept with a parity bit beside its
 checkpoint, and lkb_seq issues the named chain's descriptor again as soon as
@@ -1023,6 +1038,13 @@ Copy                              Check
                                   issued in the cycle of a flip is flushed by the
                                   alarm one cycle later.
 ``inflight_b_reg``                The count of operations in flight, held inverted.
+                                  An issue needs both copies to agree (see Rollback).
+``u_flight_mirror``               The record of each operation in flight (chain,
+                                  MM or not, HB access, destination slot), held
+                                  inverted in ``lkb_seq_mirror`` and compared for
+                                  the operations in flight. A record that differs
+                                  from its copy also holds back a join and the
+                                  exponent reads in the cycle of the flip.
 ``fl_veri_b_reg``, ``eq_b_reg``   The verification flag of each operation in flight
                                   and the captured ``flag_eq``, held inverted and
                                   compared while an operation is in flight. A
@@ -1044,13 +1066,19 @@ operations in flight are flushed and issued again from the checkpoint, and
 the job ends with the right result.
 
 A state code with one flipped bit is one bit away from exactly one valid
-code, because the codes are at distance 3. Where no operation can be rolled
-back (IDLE, CHK, CLEAR, CLRW, OPEN and DONE) lkb_seq goes to that code in the
+code, because the codes are at distance 3. Where no operation is in flight
+(IDLE, CHK, HALT, CLEAR, CLRW, OPEN and DONE) lkb_seq goes to that code in the
 next cycle instead of raising SEQ, because lkb_fmgr answers an alarm outside a
 job with a flush alone, and lkb_seq would then stay halted. The step of that
-state is one cycle late, so a completion may be pushed a cycle later. In PREP,
-ISSUE, EREAD and HALT a flip still raises SEQ, because a commit, retry or abort
-arriving in that cycle would otherwise be lost.
+state is one cycle late, so a completion may be pushed a cycle later. A code
+next to HALT takes a retry or abort of its own cycle as HALT would. In PREP,
+ISSUE and EREAD a flip still raises SEQ, because a commit arriving in that
+cycle would otherwise be lost.
+
+An abort is never lost. lkb_fmgr sends nothing after it, so lkb_seq takes it
+in every state that takes a retry (PREP, ISSUE, EREAD, HALT, a code next to
+HALT and a code that cannot be put right), and the abort wins over an alarm
+raised in the same cycle, which is then not reported.
 
 The exponent reader counts its requests but not its returns. It is busy while
 requests are pending or in its return pipeline, so a flipped counter bit can
@@ -1077,27 +1105,34 @@ Reason  Cause
 8       Microcode words differ
 9       Frame copies differ
 10      Prepared descriptor differs from the step engine
+11      Record of an operation in flight differs from its copy
 ======  ===============================================================
 
 One flipped bit in any lkb_seq register has the outcome below. The tests
 that flip each protected register are ``seq_frame``, ``seq_job``,
-``seq_issue`` and ``seq_state`` of ``make test-top-fault``.
+``seq_issue`` and ``seq_state`` of ``make test-top-fault``, and the
+``upset-inflight``, ``flip-fl-*`` and ``halt-flip-*`` cases of
+``make test-seq``.
 
 ======================================  ==============================================
 Register                                Outcome of one flipped bit
 ======================================  ==============================================
-``state_reg``                           SEQ (4) and rollback in PREP, ISSUE, EREAD
-                                        and HALT. Put right silently in the other
-                                        states, one cycle late.
+``state_reg``                           SEQ (4) and rollback in PREP, ISSUE and
+                                        EREAD. Put right silently in the other
+                                        states, one cycle late, and in HALT the
+                                        retry or abort of that cycle is taken.
 ``pc_reg``, ``dbl_reg``, ``tab_reg``,   SEQ (1 or 8), rollback
 ``win_reg`` and their twin copies
 Frame registers and their copy          SEQ (9), rollback
 ``desc_reg``                            SEQ (10) if it lands before the issue,
                                         rollback. No effect after the issue.
-``inflight_reg``, ``inflight_b_reg``    SEQ (1), rollback
+``inflight_reg``, ``inflight_b_reg``    SEQ (1), rollback to the oldest operation
+                                        in flight
+``fl_chain_reg``, ``fl_mm_reg``,        SEQ (11) in the cycle of the flip, rollback
+``fl_hb_reg``, ``fl_dst0_reg``,
+``fl_dst1_reg`` and their copy
 ``fl_veri_reg``, ``eq_reg`` and         SEQ (1), rollback
 their copies
-``fl_chain_reg``                        SEQ (7) at the commit, rollback
 Held words, the identity copy           Corrected in place, no alarm
 Window rows, the reader's kind and      SEQ (3) when a digit in use differs,
 row index and their copies              rollback and the rows read again
@@ -1106,9 +1141,6 @@ Reader counters and return pipeline     Extra reads of the same row, or a lost r
 ``ck0_reg``, ``ck1_reg`` and parity     No effect unless a rollback uses the
                                         checkpoint before the next commit writes it.
                                         Then SEQ (6), and the job ends with FAULT.
-``fl_mm_reg``, ``fl_hb_reg``,           Not checked. Can let an MM join, or an
-``fl_dst0_reg``, ``fl_dst1_reg``        exponent read start, where the rules forbid
-                                        it, or hold one back.
 ``al_valid_reg``, ``al_reg``            A spurious alarm, recovered by its retry
 ``phase_reg``                           Later jobs start one cycle later
 ``cyc_reg``, ``mc0_reg``, ``mc1_reg``,  A wrong cycle count in the completion or in
