@@ -684,13 +684,58 @@ is checked on its own in ``lkb_fadd_guard``:
 
 Either failure raises ``FADD`` naming the current word. CMP writes nothing,
 so it has no residue check, and this second derivation of its flags is what
-covers it. Note that a flip of the phase bit is detected but not repaired: the
-unit then reads on the wrong phase until reset, and the job ends in an abort.
+covers it.
 
 A lane mismatch or a parity error of one result word belongs to the chain of
 that word, and lkb_fadd sets ``alarm_one`` with such an alarm. The guard, the
 N' engines, a pending-result clash and the extra-word and zero checks come
 from control that both chains share, and their alarms never set it.
+
+Everything above is one copy of the unit, ``lkb_fadd_core``, and lkb_fadd runs
+two of them in lockstep on the same inputs. The main copy drives every output.
+The check copy drives nothing, and its outputs are compared with the main
+copy's every cycle. The compare sees what the lane compare cannot, because both
+lanes of one copy share it: the control registers and the logic that computes
+their next values, the lane selects, the read requests, the N' operand
+registers, the flags, ``vec_branch``, ``vec_high`` and the write path after the
+lane compare (check stage, row packer and write register). It reads the
+output ports themselves, so a stuck output flop is seen too.
+
+=====================================================  ==========================================
+Compared output                                        When
+=====================================================  ==========================================
+``rd_req``, ``wr_req``, ``done``, ``done_chain``,      Every cycle
+flags, ``vec_branch``, ``vec_high``, ``ready``,
+``idle``
+``rd_bank``, ``rd_row``, ``rd_side`` of one port       When either copy requests on that port
+``wr_bank``, ``wr_row``, ``wr_side``, ``wr_data``      When either copy writes
+=====================================================  ==========================================
+
+Addresses and data hold their last values between requests, which is why they
+are compared only with a request. The compare is registered, so its alarm comes
+a cycle after the output that differs. That is still ahead of the commit of
+the operation that uses it. In the trace of ``make detect-fadd``, lkb_fmgr
+decides every commit two cycles after ``done`` and at least three after the
+operation's last write, and reads end earlier still.
+
+The alarm of the compare is a ``FADD`` record with the chain and slot of the
+check copy's write, or of its A read, or else its ``done_chain``, and word 0.
+Written data that differs while the request, address and side agree belongs to
+the chain of that word, as a lane mismatch does, and sets ``alarm_one``. Any
+other difference comes from control that both chains share. Either copy's own
+checks still raise their alarms. lkb_fadd passes the main copy's record first,
+then the check copy's, then the compare's, and sets ``alarm_one`` only when
+every alarm of the cycle sets it and all of them name the same chain. For
+example, a stuck carry in the main copy's main lane gives a lane mismatch with
+``alarm_one`` in the cycle of the write and a data difference with
+``alarm_one`` in the next, so the retry stays with that chain.
+
+The phase bit is repaired rather than only detected. lkb_fadd keeps a third
+copy of it, complemented, next to the two copies in the cores. A flipped phase
+bit in one core raises ``FADD`` through its guard and the compare, and when
+the three disagree at the flush that follows, every copy takes the majority.
+The cores load the vote only while the copies disagree, so a fault in the
+voter alone cannot move both phases together.
 
 For the residue prediction in lkb_resid, lkb_fadd reports two values that are
 valid from ``done`` until the next issue:
@@ -705,11 +750,12 @@ Output            Value
                   (0 to 2, because MSUB adds three operands)
 ================  ==================================================================
 
-The two lanes, the two N' engines and ``lkb_fadd_guard`` are modules of their
-own that synthesis must keep as separate hierarchies, so that no copy is
-merged with the logic that it checks.
+The two copies of ``lkb_fadd_core``, and inside each the two lanes, the two N'
+engines and ``lkb_fadd_guard``, are modules of their own that synthesis must
+keep as separate hierarchies, so that no copy is merged with the logic that it
+checks.
 
-The rest of the unit is split into plain submodules that synthesis may flatten.
+The rest of a copy is split into plain submodules that synthesis may flatten.
 ``lkb_fadd_read`` issues the row reads of a pass and holds the operand rows
 with their parity, ``lkb_fadd_decode`` turns the opcode and the results of a
 first pass into the setup of the next pass and the lane controls, and

@@ -5,6 +5,7 @@ rtl/lkb_axil_slave.v
 rtl/lkb_bank.v
 rtl/lkb_elog.v
 rtl/lkb_fadd.v
+rtl/lkb_fadd_core.v
 rtl/lkb_fadd_decode.v
 rtl/lkb_fadd_guard.v
 rtl/lkb_fadd_lane.v

@@ -105,7 +105,7 @@ module lkb_fault_inject (
           lkb_tb_top.dut.wr_side[target.index/`LKB_WORD_W];
       FI_FADD_DST, FI_FADD_PEND_DST, FI_FADD_WDATA: return wr_req;
       FI_FADD_FLAG_EQ: return fadd_done;
-      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.pass_reg;
+      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.u_core_main.pass_reg;
       // S_ISSUE, the prepared operation waiting for its issue
       FI_SEQ_DESC: return lkb_tb_top.dut.u_seq.state_reg == 7'b1001100;
       FI_SEQ_VERI: return lkb_tb_top.dut.u_seq.inflight_reg != 2'd0;
@@ -163,10 +163,10 @@ module lkb_fault_inject (
       end
       FI_FIX_WORD: return lkb_tb_top.dut.u_mmarray.fix_word_reg[b];
       FI_ARR_ITER: return lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iter_reg[b];
-      FI_FADD_CARRY: return lkb_tb_top.dut.u_fadd.u_lane_main.carry_reg;
-      FI_FADD_A_ROW: return lkb_tb_top.dut.u_fadd.u_read.a_row_reg[b];
-      FI_FADD_DST: return lkb_tb_top.dut.u_fadd.dst_reg[b];
-      FI_FADD_PEND_DST: return lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b];
+      FI_FADD_CARRY: return lkb_tb_top.dut.u_fadd.u_core_main.u_lane_main.carry_reg;
+      FI_FADD_A_ROW: return lkb_tb_top.dut.u_fadd.u_core_main.u_read.a_row_reg[b];
+      FI_FADD_DST: return lkb_tb_top.dut.u_fadd.u_core_main.dst_reg[b];
+      FI_FADD_PEND_DST: return lkb_tb_top.dut.u_fadd.u_core_main.pend_dst_reg[target.pe][b];
       FI_SEQ_EA: return lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b];
       FI_SEQ_TAB: return lkb_tb_top.dut.u_seq.u_step.tab_reg[b];
       FI_SEQ_FRAME: begin
@@ -200,10 +200,10 @@ module lkb_fault_inject (
       end
       FI_TAG_CODE: return lkb_tb_top.dut.u_resid.u_tags.code_reg[b];
       FI_TAG_VALID: return lkb_tb_top.dut.u_resid.u_tags.valid_reg[b];
-      FI_FADD_WDATA: return lkb_tb_top.dut.u_fadd.u_out.wr_data_reg[b];
-      FI_FADD_FLAG_EQ: return lkb_tb_top.dut.u_fadd.flag_eq_reg;
-      FI_FADD_OPC: return lkb_tb_top.dut.u_fadd.opc_reg[b];
-      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.ge_reg;
+      FI_FADD_WDATA: return lkb_tb_top.dut.u_fadd.u_core_main.u_out.wr_data_reg[b];
+      FI_FADD_FLAG_EQ: return lkb_tb_top.dut.u_fadd.u_core_main.flag_eq_reg;
+      FI_FADD_OPC: return lkb_tb_top.dut.u_fadd.u_core_main.opc_reg[b];
+      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.u_core_main.ge_reg;
       FI_PE_FIX_PREV: begin
         case (target.pe)
           0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_reg[b];
@@ -251,10 +251,10 @@ module lkb_fault_inject (
       FI_ARR_ITER: begin
         lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iter_reg[b] <= value;
       end
-      FI_FADD_CARRY: lkb_tb_top.dut.u_fadd.u_lane_main.carry_reg <= value;
-      FI_FADD_A_ROW: lkb_tb_top.dut.u_fadd.u_read.a_row_reg[b] <= value;
-      FI_FADD_DST: lkb_tb_top.dut.u_fadd.dst_reg[b] <= value;
-      FI_FADD_PEND_DST: lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b] <= value;
+      FI_FADD_CARRY: lkb_tb_top.dut.u_fadd.u_core_main.u_lane_main.carry_reg <= value;
+      FI_FADD_A_ROW: lkb_tb_top.dut.u_fadd.u_core_main.u_read.a_row_reg[b] <= value;
+      FI_FADD_DST: lkb_tb_top.dut.u_fadd.u_core_main.dst_reg[b] <= value;
+      FI_FADD_PEND_DST: lkb_tb_top.dut.u_fadd.u_core_main.pend_dst_reg[target.pe][b] <= value;
       FI_SEQ_EA: lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b] <= value;
       FI_SEQ_TAB: lkb_tb_top.dut.u_seq.u_step.tab_reg[b] <= value;
       FI_SEQ_FRAME: begin
@@ -288,10 +288,10 @@ module lkb_fault_inject (
       end
       FI_TAG_CODE: lkb_tb_top.dut.u_resid.u_tags.code_reg[b] <= value;
       FI_TAG_VALID: lkb_tb_top.dut.u_resid.u_tags.valid_reg[b] <= value;
-      FI_FADD_WDATA: lkb_tb_top.dut.u_fadd.u_out.wr_data_reg[b] <= value;
-      FI_FADD_FLAG_EQ: lkb_tb_top.dut.u_fadd.flag_eq_reg <= value;
-      FI_FADD_OPC: lkb_tb_top.dut.u_fadd.opc_reg[b] <= value;
-      FI_FADD_GE: lkb_tb_top.dut.u_fadd.ge_reg <= value;
+      FI_FADD_WDATA: lkb_tb_top.dut.u_fadd.u_core_main.u_out.wr_data_reg[b] <= value;
+      FI_FADD_FLAG_EQ: lkb_tb_top.dut.u_fadd.u_core_main.flag_eq_reg <= value;
+      FI_FADD_OPC: lkb_tb_top.dut.u_fadd.u_core_main.opc_reg[b] <= value;
+      FI_FADD_GE: lkb_tb_top.dut.u_fadd.u_core_main.ge_reg <= value;
       FI_PE_FIX_PREV: poke_fix_prev(target, value);
       FI_BANK_WE, FI_BANK_ROW: poke_bank(target, value);
       FI_BANK_DATA: poke_bank_data(target);

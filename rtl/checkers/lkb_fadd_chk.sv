@@ -127,7 +127,7 @@ module lkb_fadd_chk (
 
 endmodule
 
-bind lkb_fadd lkb_fadd_chk u_fadd_chk (
+bind lkb_fadd_core lkb_fadd_chk u_fadd_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .op_issue   (op_issue),

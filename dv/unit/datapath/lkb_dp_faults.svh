@@ -186,10 +186,10 @@ task automatic fault_fadd();
   load_slot(BANK_W1, 0, 4, b, s, s);
   alarm_mark    = alarms.size();
   expect_alarms = 1'b1;
-  force u_fadd.u_lane_main.carry_next = 1'b1;
+  force u_fadd.u_core_main.u_lane_main.carry_next = 1'b1;
   issue(op);
   wait_end(op, op_limit(op), committed);
-  release u_fadd.u_lane_main.carry_next;
+  release u_fadd.u_core_main.u_lane_main.carry_next;
 
   // Alarm and retry
   score.check(!committed, "fault_fadd: faulty operation committed");

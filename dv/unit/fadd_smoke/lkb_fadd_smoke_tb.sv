@@ -716,10 +716,10 @@ module lkb_fadd_smoke_tb;
     if (fault) begin
       logic [63:0] flipped;
       while (!(wr_req && wr_side[`LKB_SIDE_LAST])) @(negedge clk);
-      flipped = dut.u_out.wr_data_reg ^ 64'h0000_0000_0000_0010;
-      force dut.u_out.wr_data_reg = flipped;
+      flipped = dut.u_core_main.u_out.wr_data_reg ^ 64'h0000_0000_0000_0010;
+      force dut.u_core_main.u_out.wr_data_reg = flipped;
       @(negedge clk);
-      release dut.u_out.wr_data_reg;
+      release dut.u_core_main.u_out.wr_data_reg;
     end
     wait_end();
     got_d = get(BANK_W2, 32, len_d);
@@ -731,7 +731,9 @@ module lkb_fadd_smoke_tb;
                resid_alarm_end == ends_before + 1, $sformatf(
                "%0d alarms, last %0h", resid_alarms - resid_before, last_resid_alarm));
       sb.check({name, ": flipped write not committed"}, !last_end_ok && ends_ok == ok_before);
-      sb.check({name, ": lanes saw nothing"}, alarms == fadd_before);
+      sb.check({name, ": the copy compare raises FADD"},
+               alarms > fadd_before && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD, $sformatf(
+               "%0d alarms, last %0h", alarms - fadd_before, last_alarm));
       flush_and_wait();
     end else begin
       sb.check({name, ": result"}, got_d == exp_d);
@@ -795,26 +797,26 @@ module lkb_fadd_smoke_tb;
     alarms_at_flip = alarms;
     @(negedge clk);
     case (which)
-      0: dut.state_reg[1] = ~dut.state_reg[1];
-      1: dut.opc_reg[0] = ~dut.opc_reg[0];
-      2: dut.len_a_reg[1] = ~dut.len_a_reg[1];
-      3: dut.len_d_reg[0] = ~dut.len_d_reg[0];
-      4: dut.t_reg[2] = ~dut.t_reg[2];
-      5: dut.pass_reg = ~dut.pass_reg;
-      6: dut.cfg_words_reg[3] = ~dut.cfg_words_reg[3];
-      7: dut.cfg_write_reg = ~dut.cfg_write_reg;
-      8: dut.vec_word[1] = ~dut.vec_word[1];
-      9: dut.a_in = ~dut.a_in;
-      10: dut.dst_reg[7] = ~dut.dst_reg[7];
-      11: dut.src_b_reg[19] = ~dut.src_b_reg[19];
-      12: dut.chain_reg = ~dut.chain_reg;
-      13: dut.pend_valid_reg[1] = ~dut.pend_valid_reg[1];
-      14: dut.ctx_reg[0] = ~dut.ctx_reg[0];
-      15: dut.cfg_flag_word_reg[0] = ~dut.cfg_flag_word_reg[0];
-      16: dut.flag_lt_reg = ~dut.flag_lt_reg;
-      17: dut.flag_eq_reg = ~dut.flag_eq_reg;
-      18: dut.carry_flag_reg = ~dut.carry_flag_reg;
-      default: dut.sign_reg = ~dut.sign_reg;
+      0: dut.u_core_main.state_reg[1] = ~dut.u_core_main.state_reg[1];
+      1: dut.u_core_main.opc_reg[0] = ~dut.u_core_main.opc_reg[0];
+      2: dut.u_core_main.len_a_reg[1] = ~dut.u_core_main.len_a_reg[1];
+      3: dut.u_core_main.len_d_reg[0] = ~dut.u_core_main.len_d_reg[0];
+      4: dut.u_core_main.t_reg[2] = ~dut.u_core_main.t_reg[2];
+      5: dut.u_core_main.pass_reg = ~dut.u_core_main.pass_reg;
+      6: dut.u_core_main.cfg_words_reg[3] = ~dut.u_core_main.cfg_words_reg[3];
+      7: dut.u_core_main.cfg_write_reg = ~dut.u_core_main.cfg_write_reg;
+      8: dut.u_core_main.vec_word[1] = ~dut.u_core_main.vec_word[1];
+      9: dut.u_core_main.a_in = ~dut.u_core_main.a_in;
+      10: dut.u_core_main.dst_reg[7] = ~dut.u_core_main.dst_reg[7];
+      11: dut.u_core_main.src_b_reg[19] = ~dut.u_core_main.src_b_reg[19];
+      12: dut.u_core_main.chain_reg = ~dut.u_core_main.chain_reg;
+      13: dut.u_core_main.pend_valid_reg[1] = ~dut.u_core_main.pend_valid_reg[1];
+      14: dut.u_core_main.ctx_reg[0] = ~dut.u_core_main.ctx_reg[0];
+      15: dut.u_core_main.cfg_flag_word_reg[0] = ~dut.u_core_main.cfg_flag_word_reg[0];
+      16: dut.u_core_main.flag_lt_reg = ~dut.u_core_main.flag_lt_reg;
+      17: dut.u_core_main.flag_eq_reg = ~dut.u_core_main.flag_eq_reg;
+      18: dut.u_core_main.carry_flag_reg = ~dut.u_core_main.carry_flag_reg;
+      default: dut.u_core_main.sign_reg = ~dut.u_core_main.sign_reg;
     endcase
     wait_cycles(4);
     sb.check({"flip of ", name, " raises FADD"},
@@ -908,9 +910,9 @@ module lkb_fadd_smoke_tb;
     begin
       int alarms_prior;
       alarms_prior = alarms;
-      force dut.u_lane_main.y_word[5] = 1'b1;
+      force dut.u_core_main.u_lane_main.y_word[5] = 1'b1;
       run_vector_faulty();
-      release dut.u_lane_main.y_word[5];
+      release dut.u_core_main.u_lane_main.y_word[5];
       sb.check("stuck carry raises FADD alarm",
                alarms > alarms_prior && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD);
     end
@@ -919,11 +921,40 @@ module lkb_fadd_smoke_tb;
     begin
       int alarms_prior;
       alarms_prior = alarms;
-      force dut.u_lane_main.a_half[3] = 1'b1;
+      force dut.u_core_main.u_lane_main.a_half[3] = 1'b1;
       run_vector_faulty();
-      release dut.u_lane_main.a_half[3];
+      release dut.u_core_main.u_lane_main.a_half[3];
       sb.check("stuck operand select raises FADD alarm",
                alarms > alarms_prior && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD);
+    end
+
+    // Stuck bits that both lanes of one copy share, and one in the check copy
+    stuck_in_copy(0, "read row bit of A in the main copy");
+    stuck_in_copy(1, "write row bit in the main copy");
+    stuck_in_copy(2, "last-row flag of the write in the main copy");
+    stuck_in_copy(3, "lane operand inversion in the main copy");
+    stuck_in_copy(4, "write data bit in the check copy");
+    stuck_in_copy(5, "N' operand register bit in the main copy");
+
+    // A flipped phase bit raises FADD, and the flush that follows repairs it
+    begin
+      int alarms_prior;
+      int phase_prior;
+      int c;
+      alarms_prior = alarms;
+      @(negedge clk);
+      dut.u_core_main.phase_reg = ~dut.u_core_main.phase_reg;
+      wait_cycles(3);
+      sb.check("phase flip raises FADD",
+               alarms > alarms_prior && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD);
+      flush_and_wait();
+      @(negedge clk);
+      sb.check("phase repaired by the flush",
+               dut.u_core_main.phase_reg == tb_phase && dut.u_core_check.phase_reg == tb_phase);
+      phase_prior = phase_errors;
+      run_vector("ADD after the phase repair", `LKB_OP_ADD, random_big(4), random_big(4), '0, 4, 4,
+                 0, 4, 0, 0, 0, c);
+      sb.check("reads on their phases after the repair", phase_errors == phase_prior);
     end
 
     // Flush in the middle of an operation
@@ -1003,6 +1034,61 @@ module lkb_fadd_smoke_tb;
   end
 
   // ADD of zeros; the forced carry makes the sum wrong
+  // A stuck bit in one of the two copies of the unit must raise FADD, by
+  // the compare of the copies if no check inside the copy sees it
+  task automatic stuck_in_copy(int which, string name);
+    int alarms_prior;
+    alarms_prior = alarms;
+    case (which)
+      0: force dut.u_core_main.u_read.row_a[4] = 1'b1;
+      1: force dut.u_core_main.u_out.wr_row_reg[0] = 1'b1;
+      2: force dut.u_core_main.u_out.wr_side_reg[`LKB_SIDE_LAST] = 1'b0;
+      3: force dut.u_core_main.u_decode.lane_q_inv = 1'b1;
+      4: force dut.u_core_check.u_out.wr_data_reg[7] = 1'b1;
+      default: force dut.u_core_main.ninv_lo_reg[2] = 1'b1;
+    endcase
+    if (which == 5) run_ninv_faulty();
+    else run_vector_faulty();
+    case (which)
+      0: release dut.u_core_main.u_read.row_a[4];
+      1: release dut.u_core_main.u_out.wr_row_reg[0];
+      2: release dut.u_core_main.u_out.wr_side_reg[`LKB_SIDE_LAST];
+      3: release dut.u_core_main.u_decode.lane_q_inv;
+      4: release dut.u_core_check.u_out.wr_data_reg[7];
+      default: release dut.u_core_main.ninv_lo_reg[2];
+    endcase
+    sb.check({"stuck ", name, " raises FADD"},
+             alarms > alarms_prior && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD, $sformatf(
+             "%0d alarms, last %0h", alarms - alarms_prior, last_alarm));
+    flush_and_wait();
+  endtask
+
+  // NINV of an odd value whose bit 2 is clear
+  task automatic run_ninv_faulty();
+    int c;
+    bit ch;
+    put(0, 64, 96'h1234_5678_9ABC_DEF0_1357_9BD9, 3);
+    issue(descriptor(
+          `LKB_OP_NINV,
+          0,
+          0,
+          3,
+          0,
+          0,
+          2,
+          operand(
+              0, 64, 0
+          ),
+          operand(
+              1, 128, 4
+          ),
+          operand(
+              BANK_W2, 32, 9)
+          ));
+    wait_done(c, ch);
+    wait_cycles(2);
+  endtask
+
   task automatic run_vector_faulty();
     int c;
     bit ch;

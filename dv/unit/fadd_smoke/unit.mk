@@ -5,7 +5,7 @@ UNIT_TESTS += test-fadd-smoke
 FADD_SMOKE_DIR := dv/unit/fadd_smoke
 FADD_SMOKE_BUILD := $(BUILD)/fadd_smoke
 FADD_SMOKE_SEEDS ?= 1 2
-FADD_SMOKE_SRC := $(RTL_DIR)/lkb_fadd.v $(RTL_DIR)/lkb_fadd_decode.v $(RTL_DIR)/lkb_fadd_out.v \
+FADD_SMOKE_SRC := $(RTL_DIR)/lkb_fadd.v $(RTL_DIR)/lkb_fadd_core.v $(RTL_DIR)/lkb_fadd_decode.v $(RTL_DIR)/lkb_fadd_out.v \
 	$(RTL_DIR)/lkb_fadd_read.v $(RTL_DIR)/lkb_fadd_lane.v \
 	$(RTL_DIR)/lkb_fadd_ninv.v $(RTL_DIR)/lkb_fadd_guard.v $(RTL_DIR)/lkb_res_add.v \
 	$(RTL_DIR)/lkb_resid.v $(RTL_DIR)/lkb_res_check.v $(RTL_DIR)/lkb_res_secded_enc.v \
