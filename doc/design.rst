@@ -686,6 +686,11 @@ Either failure raises ``FADD`` naming the current word. CMP writes nothing,
 so it has no residue check, and this second derivation of its flags is what
 covers it.
 
+The zero accumulator takes a zero flag that each lane detects from its adder
+inputs without the carry chain (the sum is zero exactly when the carry into
+every bit equals that bit's propagate). A zero detect after the 32-bit adder
+did not fit in the cycle.
+
 A lane mismatch or a parity error of one result word belongs to the chain of
 that word, and lkb_fadd sets ``alarm_one`` with such an alarm. The guard, the
 N' engines, a pending-result clash and the extra-word and zero checks come
@@ -699,7 +704,9 @@ lanes of one copy share it: the control registers and the logic that computes
 their next values, the lane selects, the read requests, the N' operand
 registers, the flags, ``vec_branch``, ``vec_high`` and the write path after the
 lane compare (check stage, row packer and write register). It reads the
-output ports themselves, so a stuck output flop is seen too.
+output ports themselves, so a stuck output flop is seen too. The second copy
+doubles the unit: ``make synth-fadd`` gives 12,306 cells for each copy and 427
+for the compare and the phase vote.
 
 =====================================================  ==========================================
 Compared output                                        When

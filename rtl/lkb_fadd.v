@@ -217,8 +217,8 @@ module lkb_fadd (
                       (idle != check_idle);
 
   // Compare alarm. A disagreement in written data alone belongs to the chain
-  // of that word, like a lane mismatch; any other one comes from control that
-  // both chains share.
+  // of that word, as a lane mismatch does. Any other one comes from control
+  // that both chains share.
   wire ctl_differ = (|rd_differ) || wr_addr_differ || end_differ;
   wire cmp_chain = check_wr_req ? check_wr_side[`LKB_SIDE_CHAIN] :
                    check_rd_req[0] ? check_rd_side[`LKB_SIDE_CHAIN] : check_done_chain;

@@ -187,10 +187,10 @@ module lkb_fadd_core (
   // Pending array results, one per chain
   reg  [           1:0] pend_valid_reg;
   reg  [           1:0] pend_valid_next;
-  reg  [`LKB_OPC_W-1:0] pend_opc_reg                                                        [0:1];
+  reg  [           1:0] pend_nt_reg;
+  reg  [           1:0] pend_nt_next;
   reg  [        LW-1:0] pend_len_d_reg                                                      [0:1];
   reg  [        OW-1:0] pend_dst_reg                                                        [0:1];
-  reg  [`LKB_OPC_W-1:0] pend_opc_next                                                       [0:1];
   reg  [        LW-1:0] pend_len_d_next                                                     [0:1];
   reg  [        OW-1:0] pend_dst_next                                                       [0:1];
   reg  [        LW-1:0] arr_word_reg;
@@ -274,11 +274,10 @@ module lkb_fadd_core (
                           (vec_word == len_a_last) && (a_word[W-1] != sign_reg);
 
   // Array stream
-  wire                  arr_step;
-  wire                  arr_clash;
-  wire [        LW-1:0] arr_word = res_first ? {LW{1'b0}} : arr_word_reg;
-  wire [`LKB_OPC_W-1:0] arr_opc = pend_opc_reg[res_chain];
-  wire                  arr_nt = (arr_opc == OP_PRODNT);
+  wire          arr_step;
+  wire          arr_clash;
+  wire [LW-1:0] arr_word = res_first ? {LW{1'b0}} : arr_word_reg;
+  wire          arr_nt = pend_nt_reg[res_chain];
 
   assign arr_step  = res_valid && pend_valid_reg[res_chain] && (state_reg == ST_IDLE);
   assign arr_clash = res_valid && pend_valid_reg[res_chain] && (state_reg != ST_IDLE);
@@ -299,6 +298,8 @@ module lkb_fadd_core (
   wire [  W:0] carries_check;
   wire         y_top_check;
   wire         parity_check;
+  wire         zero_main;
+  wire         zero_check;
 
   // Pass setup and lane controls
   lkb_fadd_decode u_decode (
@@ -352,7 +353,8 @@ module lkb_fadd_core (
       .sum        (sum_main),
       .carries    (carries_main),
       .y_top      (y_top_main),
-      .pred_parity(parity_main)
+      .pred_parity(parity_main),
+      .zero       (zero_main)
   );
 
   lkb_fadd_lane u_lane_check (
@@ -379,7 +381,8 @@ module lkb_fadd_core (
       .sum        (sum_check),
       .carries    (carries_check),
       .y_top      (y_top_check),
-      .pred_parity(parity_check)
+      .pred_parity(parity_check),
+      .zero       (zero_check)
   );
 
   // Stage values handed to the check stage
@@ -666,7 +669,7 @@ module lkb_fadd_core (
     if (vec_mode && cfg_peek_reg && rd_valid[1])
       sign_next = len_a_last[0] ? rd_data_b[DW-1] : rd_data_b[W-1];
     if (vec_step) begin
-      eq_acc_next = (sum_main == {W{1'b0}}) && (lane_first || eq_acc_reg);
+      eq_acc_next = zero_main && (lane_first || eq_acc_reg);
       // The word's carry out leaves either from the adder or from the top
       // compressor bit; with two operands at most one of them is set
       if (vec_word == cfg_flag_word_reg) carry_flag_next = carries_main[W] | y_top_main;
@@ -754,11 +757,11 @@ module lkb_fadd_core (
 
   always @(*) begin
     for (c = 0; c < 2; c = c + 1) begin
-      pend_opc_next[c]   = pend_opc_reg[c];
+      pend_nt_next[c]    = pend_nt_reg[c];
       pend_len_d_next[c] = pend_len_d_reg[c];
       pend_dst_next[c]   = pend_dst_reg[c];
       if (pend_load && (op_desc[`LKB_OP_CHAIN] == c[0])) begin
-        pend_opc_next[c]   = issue_opc;
+        pend_nt_next[c]    = (issue_opc == OP_PRODNT);
         pend_len_d_next[c] = op_desc[`LKB_OP_LEN_D];
         pend_dst_next[c]   = op_desc[`LKB_OP_DST];
       end
@@ -768,11 +771,11 @@ module lkb_fadd_core (
   always @(posedge clk) begin
     for (c = 0; c < 2; c = c + 1) begin
       if (!rst_n) begin
-        pend_opc_reg[c]   <= `LKB_OP_NOP;
+        pend_nt_reg[c]    <= 1'b0;
         pend_len_d_reg[c] <= {LW{1'b0}};
         pend_dst_reg[c]   <= {OW{1'b0}};
       end else begin
-        pend_opc_reg[c]   <= pend_opc_next[c];
+        pend_nt_reg[c]    <= pend_nt_next[c];
         pend_len_d_reg[c] <= pend_len_d_next[c];
         pend_dst_reg[c]   <= pend_dst_next[c];
       end
@@ -782,7 +785,7 @@ module lkb_fadd_core (
   // Shared control state under parity, and the flags derived again from the
   // check lane
   localparam CTL_W = 3 + 1 + TW + 2 + 7 + LW + 4 + `LKB_OPC_W + 1 + `LKB_CTX_W + 4 * LW + 3 * OW +
-      5 * LW + 3 + 2 * `LKB_OPC_W + 2 * LW + 2 * OW + 2 + LW + 1;
+      5 * LW + 3 + 2 + 2 * LW + 2 * OW + 2 + LW + 1;
 
   wire [CTL_W-1:0] ctl_now = {
     state_reg,
@@ -813,8 +816,7 @@ module lkb_fadd_core (
     cfg_peek_reg,
     cfg_write_reg,
     cfg_final_reg,
-    pend_opc_reg[1],
-    pend_opc_reg[0],
+    pend_nt_reg,
     pend_len_d_reg[1],
     pend_len_d_reg[0],
     pend_dst_reg[1],
@@ -853,8 +855,7 @@ module lkb_fadd_core (
     cfg_peek_next,
     cfg_write_next,
     cfg_final_next,
-    pend_opc_next[1],
-    pend_opc_next[0],
+    pend_nt_next,
     pend_len_d_next[1],
     pend_len_d_next[0],
     pend_dst_next[1],
@@ -877,7 +878,7 @@ module lkb_fadd_core (
       .pass_end(pass_end),
       .second_pass(pass_reg),
       .opc(opc_reg),
-      .sum_check(sum_check),
+      .zero_check(zero_check),
       .carry_check(carries_check[W]),
       .y_top_check(y_top_check),
       .sign_load(vec_mode && cfg_peek_reg && rd_valid[1]),

@@ -13,7 +13,7 @@ module lkb_fadd_guard #(
     // Width of the control state listed in lkb_fadd, which passes no value so
     // that the module keeps its plain name in synthesis
     parameter CTL_W = 3 + 1 + (`LKB_LEN_W + 1) + 2 + 7 + `LKB_LEN_W + 4 + `LKB_OPC_W + 1 +
-        `LKB_CTX_W + 4 * `LKB_LEN_W + 3 * `LKB_OPND_W + 5 * `LKB_LEN_W + 3 + 2 * `LKB_OPC_W +
+        `LKB_CTX_W + 4 * `LKB_LEN_W + 3 * `LKB_OPND_W + 5 * `LKB_LEN_W + 3 + 2 +
         2 * `LKB_LEN_W + 2 * `LKB_OPND_W + 2 + `LKB_LEN_W + 1
 ) (
     input wire clk,
@@ -24,18 +24,18 @@ module lkb_fadd_guard #(
     input wire [CTL_W-1:0] ctl_next,
 
     // Flag derivation from the check lane
-    input wire                   setup_first,
-    input wire                   step,
-    input wire                   first,
-    input wire                   flag_word,
-    input wire                   pass_end,
-    input wire                   second_pass,
-    input wire [ `LKB_OPC_W-1:0] opc,
-    input wire [`LKB_WORD_W-1:0] sum_check,
-    input wire                   carry_check,
-    input wire                   y_top_check,
-    input wire                   sign_load,
-    input wire                   sign_bit,
+    input wire                  setup_first,
+    input wire                  step,
+    input wire                  first,
+    input wire                  flag_word,
+    input wire                  pass_end,
+    input wire                  second_pass,
+    input wire [`LKB_OPC_W-1:0] opc,
+    input wire                  zero_check,
+    input wire                  carry_check,
+    input wire                  y_top_check,
+    input wire                  sign_load,
+    input wire                  sign_bit,
 
     // The unit's own copies: {sign, ge, borrow, carry flag, eq accumulator, lt, eq, neg}
     input wire [7:0] flags_main,
@@ -89,7 +89,7 @@ module lkb_fadd_guard #(
     if (setup_first) dup_next[7] = 1'b0;
     if (sign_load) dup_next[7] = sign_bit;
     if (step) begin
-      dup_next[3] = (sum_check == {`LKB_WORD_W{1'b0}}) && (first || dup[3]);
+      dup_next[3] = zero_check && (first || dup[3]);
       if (flag_word) dup_next[4] = carry_check | y_top_check;
     end
     if (pass_end) begin

@@ -35,7 +35,8 @@ module lkb_fadd_lane (
     output wire [`LKB_WORD_W-1:0] sum,
     output wire [  `LKB_WORD_W:0] carries,
     output wire                   y_top,
-    output wire                   pred_parity
+    output wire                   pred_parity,
+    output wire                   zero
 );
 
   localparam W = `LKB_WORD_W;
@@ -124,6 +125,14 @@ module lkb_fadd_lane (
   assign carries = {total[W], total[W-1:0] ^ x_word ^ y_shift};
   assign y_top = y_word[W-1];
   assign pred_parity = (^x_word) ^ (^y_shift) ^ (^carries[W-1:0]);
+
+  // Zero sum without the carry chain, because the adder leaves no time for a
+  // zero detect after it. The sum is zero exactly when the carry into every
+  // bit equals that bit's propagate, and that carry is then the OR of the two
+  // inputs one bit below, or cin at bit 0.
+  wire [W-2:0] x_or_y = x_word[W-2:0] | y_shift[W-2:0];
+
+  assign zero = &(~(x_word ^ y_shift ^{x_or_y, cin}));
 
   // Carries into the next word
   always @(*) begin

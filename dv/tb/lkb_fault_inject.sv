@@ -204,6 +204,7 @@ module lkb_fault_inject (
       FI_FADD_FLAG_EQ: return lkb_tb_top.dut.u_fadd.u_core_main.flag_eq_reg;
       FI_FADD_OPC: return lkb_tb_top.dut.u_fadd.u_core_main.opc_reg[b];
       FI_FADD_GE: return lkb_tb_top.dut.u_fadd.u_core_main.ge_reg;
+      FI_FADD_PHASE: return lkb_tb_top.dut.u_fadd.u_core_main.phase_reg;
       FI_PE_FIX_PREV: begin
         case (target.pe)
           0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_reg[b];
@@ -292,6 +293,7 @@ module lkb_fault_inject (
       FI_FADD_FLAG_EQ: lkb_tb_top.dut.u_fadd.u_core_main.flag_eq_reg <= value;
       FI_FADD_OPC: lkb_tb_top.dut.u_fadd.u_core_main.opc_reg[b] <= value;
       FI_FADD_GE: lkb_tb_top.dut.u_fadd.u_core_main.ge_reg <= value;
+      FI_FADD_PHASE: lkb_tb_top.dut.u_fadd.u_core_main.phase_reg <= value;
       FI_PE_FIX_PREV: poke_fix_prev(target, value);
       FI_BANK_WE, FI_BANK_ROW: poke_bank(target, value);
       FI_BANK_DATA: poke_bank_data(target);

@@ -32,7 +32,8 @@ typedef enum int {
   FI_SEQ_VERI,
   FI_SEQ_EQ,
   FI_SEQ_EXP_INDEX,
-  FI_SEQ_STATE
+  FI_SEQ_STATE,
+  FI_FADD_PHASE
 } lkb_fault_kind;
 
 // pe also selects the element of an array register (the exponent rows) or,
@@ -1255,6 +1256,8 @@ class lkb_fault_tests extends lkb_tests;
              "opcode bit 1 in a setup DBL");
     vec_case(exp_job(modulus, 2), target(FI_FADD_GE, 0, 0), last_opcode(`LKB_OP_CANON), 0,
              "compare result between the CANON passes");
+    vec_case(exp_job(modulus, 3), target(FI_FADD_PHASE, 0, 0), nth_opcode_after(0, `LKB_OP_DBL, 2),
+             6, "phase bit of the main copy in a setup DBL");
   endtask
 
   // An MM issued with len_b out of range raises ARR_CTL
