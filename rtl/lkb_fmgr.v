@@ -29,6 +29,7 @@ module lkb_fmgr #(
     input wire [`LKB_ALARM_W-1:0] seq_alarm,
     input wire                    mem_alarm_valid,
     input wire [`LKB_ALARM_W-1:0] mem_alarm,
+    input wire                    mem_alarm_one,
 
     // Operations and jobs
     input  wire                  op_issue,
@@ -271,7 +272,7 @@ module lkb_fmgr #(
 
   // Sources that can tie their alarm to the one chain it names
   assign alarm_one = {
-    1'b0, 1'b0, resid_alarm_valid && resid_alarm_one, fadd_alarm_one, arr_alarm_one
+    mem_alarm_one, 1'b0, resid_alarm_valid && resid_alarm_one, fadd_alarm_one, arr_alarm_one
   };
 
   // First alarm of each chain this cycle

@@ -665,8 +665,8 @@ module lkb_mmarray #(
   wire both_fire_err = (&sc_fire) || (&sc_fix_on) || (&sc_head_act);
   wire multi_emit_err = run_any && (emit_hits == 2'd2);
   wire ring_ctl_err = run_any && (ring_gap_err || ring_under_err || ring_over_err);
-  wire array_ctl_err = multi_emit_err || ring_ctl_err || res_par_err || both_fire_err ||
-      issue_err_reg;
+  wire array_shared_err = multi_emit_err || ring_ctl_err || both_fire_err || issue_err_reg;
+  wire array_ctl_err = array_shared_err || res_par_err;
 
   // Alarm selection: the lowest PE with an error, then the sources that name no PE
   reg pe_hit;
@@ -700,6 +700,7 @@ module lkb_mmarray #(
   wire bypass_op_err = |by_err_op;
   wire bypass_chain = |((by_err_link | by_err_op) & slot_chain_reg);
   wire pe_fix_err = |pe_err_fix;
+  wire pe_fix_chain = |(pe_err_fix & slot_chain_reg);
   wire pe_ctl_err = |pe_err_ctl;
   wire pe_ctl_chain = |(pe_err_ctl & slot_chain_reg);
 
@@ -719,26 +720,39 @@ module lkb_mmarray #(
       src_chain = feed_par_err ? feed_chain_reg : ((|sc_feed_err) ? sc_feed_err[1] : bypass_chain);
     end else if (fix_par_err || pe_fix_err) begin
       src_sel   = `LKB_ASRC_FIXBUS;
-      src_chain = fix_chain_reg;
+      src_chain = fix_par_err ? fix_chain_reg : pe_fix_chain;
     end else if ((|sc_ctl_err) || pe_ctl_err || array_ctl_err) begin
-      src_sel   = `LKB_ASRC_ARR_CTL;
-      src_chain = (|sc_ctl_err) ? sc_ctl_err[1] : (pe_ctl_err ? pe_ctl_chain : issue_chain);
+      src_sel = `LKB_ASRC_ARR_CTL;
+      src_chain = (|sc_ctl_err) ? sc_ctl_err[1] : pe_ctl_err ? pe_ctl_chain :
+          (res_par_err && !array_shared_err) ? res_chain_reg : issue_chain;
     end
   end
 
-  // An alarm belongs to one chain only when every error of the cycle comes from PEs that ran a
-  // pass of that chain in the two cycles before, which the errors report on. A PE between passes
-  // forwards operand words of either chain under the chain of its last pass, and any other
-  // source may be shared.
+  // An alarm belongs to one chain only when every error of the cycle checks data of that chain's
+  // operation: PE errors from PEs that ran a pass of the chain in the two cycles the errors report
+  // on, a ring buffer word popped for the chain's round, a feed or A word loaded by its schedule,
+  // a fix-bus word of its fix pass and a result word it emitted. A PE between passes forwards
+  // operand words of either chain under the chain of its last pass, a retired slot's bypass has no
+  // chain, and the other control checks steer what both chains share, so any of those errors
+  // flushes both.
   reg [NUM_PE-1:0] busy_d1_reg;
   reg [NUM_PE-1:0] busy_d2_reg;
   reg [NUM_PE-1:0] chain_d1_reg;
+  reg fix_live_reg;
   wire [NUM_PE-1:0] pe_err_any = pe_err_csa | pe_err_reg | pe_err_qadd | pe_err_pass;
   wire [NUM_PE-1:0] pe_err_loose = pe_err_any &
       ~(busy_d1_reg & busy_d2_reg & ~(chain_d1_reg ^ slot_chain_reg));
-  wire one_pe_chain = !((|(pe_err_any & slot_chain_reg)) && (|(pe_err_any & ~slot_chain_reg)));
-  wire other_err = ring_par_err || bypass_link_err || feed_par_err || (|sc_feed_err) ||
-      bypass_op_err || fix_par_err || pe_fix_err || (|sc_ctl_err) || pe_ctl_err || array_ctl_err;
+  wire fix_live_err = fix_par_err && fix_live_reg;
+  wire [NUM_PE-1:0] pe_owned_err = pe_err_any | pe_err_fix;
+
+  wire tied_err1 = (|(pe_owned_err & slot_chain_reg)) || (ring_par_err && sc_head_act[1]) ||
+      (feed_par_err && feed_chain_reg) || sc_feed_err[1] || (fix_live_err && fix_chain_reg) ||
+      (res_par_err && res_chain_reg);
+  wire tied_err0 = (|(pe_owned_err & ~slot_chain_reg)) || (ring_par_err && !sc_head_act[1]) ||
+      (feed_par_err && !feed_chain_reg) || sc_feed_err[0] || (fix_live_err && !fix_chain_reg) ||
+      (res_par_err && !res_chain_reg);
+  wire shared_err = (|pe_err_loose) || bypass_link_err || bypass_op_err ||
+      (fix_par_err && !fix_live_reg) || (|sc_ctl_err) || pe_ctl_err || array_shared_err;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -752,6 +766,12 @@ module lkb_mmarray #(
     end
   end
 
+  // Beside fix_word_reg: a fix word was loaded for a fix pass
+  always @(posedge clk) begin
+    if (!rst_n || flush) fix_live_reg <= 1'b0;
+    else fix_live_reg <= |sc_fix_on;
+  end
+
   reg alarm_valid_reg;
   reg [`LKB_ALARM_W-1:0] alarm_reg;
   reg alarm_one_reg;
@@ -761,7 +781,7 @@ module lkb_mmarray #(
       alarm_reg       <= {`LKB_ALARM_W{1'b0}};
       alarm_one_reg   <= 1'b0;
     end else begin
-      alarm_one_reg <= pe_hit && !(|pe_err_loose) && one_pe_chain && !other_err;
+      alarm_one_reg <= (tied_err0 != tied_err1) && !shared_err;
       alarm_valid_reg <= busy_any && (src_sel != `LKB_ASRC_NONE);
       alarm_reg <= {
         src_sel,

@@ -60,7 +60,8 @@ module lkb_opmem (
     output wire [  `LKB_CYC_W-1:0] ecc_corr_count,
     output wire [  `LKB_CYC_W-1:0] ecc_uncorr_count,
     output wire                    alarm_valid,
-    output wire [`LKB_ALARM_W-1:0] alarm
+    output wire [`LKB_ALARM_W-1:0] alarm,
+    output wire                    alarm_one
 );
 
   localparam NUM_RD = `LKB_NUM_RD;
@@ -163,6 +164,7 @@ module lkb_opmem (
   wire [        NUM_WORDS-1:0] bank_uncorrectable;
   wire [        NUM_BANKS-1:0] bank_host;
   wire [        NUM_BANKS-1:0] bank_chain;
+  wire [        NUM_BANKS-1:0] bank_array;
   wire [  NUM_BANKS*ROW_W-1:0] bank_row;
   wire [        NUM_BANKS-1:0] bank_write_taken;
 
@@ -174,6 +176,8 @@ module lkb_opmem (
       reg     [   ROW_W-1:0] read_row;
       reg     [         1:0] read_mask;
       reg                    read_chain;
+      reg                    array_access_reg;
+      reg                    array_decode_reg;
       // Only the word mask and chain of a read sideband are used here
       /* verilator lint_off UNUSEDSIGNAL */
       reg     [  SIDE_W-1:0] side;
@@ -214,6 +218,13 @@ module lkb_opmem (
           end
         end
       end
+
+      // Beside the bank's chain pipeline: the read came from an array port
+      always @(posedge clk) begin
+        array_access_reg <= |read_first[`LKB_RD_ARR_N:`LKB_RD_ARR_A];
+        array_decode_reg <= array_access_reg;
+      end
+      assign bank_array[bank] = array_decode_reg;
 
       assign clear_hit = clear_busy && (clear_bank == bank);
       assign write_hit = write_live && (wr_bank == bank);
@@ -397,6 +408,7 @@ module lkb_opmem (
   reg     [      NUM_WORDS-1:0] uncorrectable_reg;
   reg     [      NUM_WORDS-1:0] engine_uncorrectable_reg;
   reg     [      NUM_BANKS-1:0] event_chain_reg;
+  reg     [      NUM_BANKS-1:0] event_array_reg;
   reg     [NUM_BANKS*ROW_W-1:0] event_row_reg;
   reg                           alarm_valid_reg;
   reg                           alarm_valid_next;
@@ -413,6 +425,10 @@ module lkb_opmem (
   reg     [         BANK_W-1:0] alarm_bank;
   reg     [            ROW_W:0] alarm_address;
   reg                           alarm_chain;
+  reg     [                1:0] alarm_chains;
+  reg                           alarm_shared;
+  reg                           alarm_one_reg;
+  reg                           alarm_one_next;
   wire    [      NUM_WORDS-1:0] engine_uncorrectable;
   wire    [          COUNT_W:0] corr_sum;
   wire    [          COUNT_W:0] uncorr_sum;
@@ -439,6 +455,7 @@ module lkb_opmem (
 
   always @(posedge clk) begin
     event_chain_reg <= bank_chain;
+    event_array_reg <= bank_array;
     event_row_reg   <= bank_row;
   end
 
@@ -447,13 +464,21 @@ module lkb_opmem (
     alarm_bank    = {BANK_W{1'b0}};
     alarm_address = {(ROW_W + 1) {1'b0}};
     alarm_chain   = 1'b0;
+    alarm_chains  = 2'b00;
+    alarm_shared  = 1'b0;
     for (slot = NUM_WORDS - 1; slot >= 0; slot = slot - 1) begin
       if (engine_uncorrectable_reg[slot]) begin
         alarm_bank    = slot[BANK_W:1];
         alarm_address = {event_row_reg[slot[BANK_W:1]*ROW_W+:ROW_W], slot[0]};
         alarm_chain   = event_chain_reg[slot[BANK_W:1]];
+        if (event_array_reg[slot[BANK_W:1]]) alarm_chains[alarm_chain] = 1'b1;
+        else alarm_shared = 1'b1;
       end
     end
+
+    // A word that the array read for one operation belongs to that operation's chain. Reads of
+    // lkb_fadd and of the exponent have no chain that the retry of one chain could use.
+    alarm_one_next             = !alarm_shared && (alarm_chains[0] != alarm_chains[1]);
 
     alarm_valid_next           = (engine_uncorrectable_reg != {NUM_WORDS{1'b0}});
     alarm_next                 = {ALARM_W{1'b0}};
@@ -482,6 +507,7 @@ module lkb_opmem (
     if (!rst_n) begin
       alarm_valid_reg      <= 1'b0;
       alarm_reg            <= {ALARM_W{1'b0}};
+      alarm_one_reg        <= 1'b0;
       corr_increment_reg   <= {INCREMENT_W{1'b0}};
       uncorr_increment_reg <= {INCREMENT_W{1'b0}};
       corr_count_reg       <= {COUNT_W{1'b0}};
@@ -489,6 +515,7 @@ module lkb_opmem (
     end else begin
       alarm_valid_reg      <= alarm_valid_next;
       alarm_reg            <= alarm_next;
+      alarm_one_reg        <= alarm_one_next;
       corr_increment_reg   <= corr_increment_next;
       uncorr_increment_reg <= uncorr_increment_next;
       corr_count_reg       <= corr_count_next;
@@ -498,6 +525,7 @@ module lkb_opmem (
 
   assign alarm_valid      = alarm_valid_reg;
   assign alarm            = alarm_reg;
+  assign alarm_one        = alarm_one_reg;
   assign ecc_corr_count   = corr_count_reg;
   assign ecc_uncorr_count = uncorr_count_reg;
 

@@ -573,9 +573,12 @@ module lkb_resid (
     end
   end
 
-  // The end check names its operation. A tag failure may come from a shared bank or address
-  // select, so it does not.
+  // Every check of the cycle names its own operation. The end check and the residue of a tagged
+  // stream each belong to the operation that ran or read them, whose chain the sideband carries.
+  // Checks of both chains in one cycle flush both.
   reg alarm_one_reg;
+  wire [1:0] end1_fail_chain = {end1_mul_fail && end1_chain_reg, end1_mul_fail && !end1_chain_reg};
+  wire [1:0] fail_chain = port_fail_chain | end1_fail_chain;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -585,7 +588,7 @@ module lkb_resid (
     end else begin
       alarm_valid_reg <= alarm_valid_next;
       alarm_reg <= alarm_next;
-      alarm_one_reg <= end1_mul_fail && !(|port_fail);
+      alarm_one_reg <= fail_chain[0] != fail_chain[1];
     end
   end
 

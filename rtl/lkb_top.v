@@ -167,6 +167,7 @@ module lkb_top #(
   wire                        arr_alarm_one;
   wire                        fadd_alarm_one;
   wire                        resid_alarm_one;
+  wire                        mem_alarm_one;
   wire                        seq_stop;
   wire                        tags_clear;
   wire                        job_start;
@@ -341,7 +342,8 @@ module lkb_top #(
       .ecc_corr_count  (ecc_corr_count),
       .ecc_uncorr_count(ecc_uncorr_count),
       .alarm_valid     (mem_alarm_valid),
-      .alarm           (mem_alarm)
+      .alarm           (mem_alarm),
+      .alarm_one       (mem_alarm_one)
   );
 
   lkb_seq #(
@@ -528,6 +530,7 @@ module lkb_top #(
       .seq_alarm        (seq_alarm),
       .mem_alarm_valid  (mem_alarm_valid),
       .mem_alarm        (mem_alarm),
+      .mem_alarm_one    (mem_alarm_one),
       .op_issue         (op_issue),
       .op_desc          (op_desc),
       .op_end           (op_end),

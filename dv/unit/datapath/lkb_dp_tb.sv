@@ -225,8 +225,11 @@ module lkb_dp_tb;
       .alarm_one   (resid_alarm_one)
   );
 
-  // Fault manager for the chain retry test
+  // Fault manager for the chain retry tests. The testbench stands in for lkb_opmem's ECC alarm.
   logic fm_job_start = 1'b0;
+  logic ecc_alarm_valid = 1'b0;
+  logic [`LKB_ALARM_W-1:0] ecc_alarm = '0;
+  logic ecc_alarm_one = 1'b0;
   wire fm_retry;
   wire fm_abort;
   wire fm_retry_one;
@@ -255,8 +258,9 @@ module lkb_dp_tb;
       .resid_alarm_one  (resid_alarm_one),
       .seq_alarm_valid  (1'b0),
       .seq_alarm        ('0),
-      .mem_alarm_valid  (1'b0),
-      .mem_alarm        ('0),
+      .mem_alarm_valid  (ecc_alarm_valid),
+      .mem_alarm        (ecc_alarm),
+      .mem_alarm_one    (ecc_alarm_one),
       .op_issue         (op_issue),
       .op_desc          (op_desc),
       .op_end           (op_end),
@@ -350,6 +354,9 @@ module lkb_dp_tb;
 
   // A force needs a module-level source, so faults take their value from here
   logic fault_bit = 1'b0;
+  logic [`LKB_WORD_W-1:0] fault_word = '0;
+  logic [`LKB_RES_W-1:0] fault_res = '0;
+  logic [NRD*`LKB_DWORD_W-1:0] fault_rows = '0;
   bit expect_alarms = 1'b0;
   bit alarm_pending = 1'b0;
 
@@ -1491,6 +1498,7 @@ module lkb_dp_tb;
       "vec": test.test_vec();
       "flush": test.test_flush();
       "chainretry": test.test_chainretry();
+      "chainsrc": test.test_chainsrc();
       default: begin
         bit known;
         test.run_fault_test(test_name, known);

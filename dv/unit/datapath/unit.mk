@@ -30,7 +30,7 @@ DP_VFLAGS = --binary --timing --assert -Wno-fatal \
 
 DP_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
-DP_TESTS := model mm mmlong mmfew prod inflight vec cycles qloop flush chainretry \
+DP_TESTS := model mm mmlong mmfew prod inflight vec cycles qloop flush chainretry chainsrc \
 	fault_csa fault_pp fault_qadd fault_link fault_fadd fault_ring \
 	fault_prodnt fault_tag fault_tagfix fault_len
 

@@ -10,7 +10,7 @@ interface lkb_fmgr_if #(
   logic                    rst_n;
   logic [             4:0] alarm_valid;
   logic [`LKB_ALARM_W-1:0] alarm           [5];
-  logic [             2:0] alarm_one;
+  logic [             4:0] alarm_one;
   logic                    op_issue;
   logic [   `LKB_OP_W-1:0] op_desc;
   logic                    op_end;

@@ -591,6 +591,7 @@ package lkb_fmgr_pkg;
       test_flush_timeout();
       test_two_chains();
       test_chain_flush();
+      test_chain_sources();
       test_end_fail();
       test_reflush();
       test_reset_mid_job();
@@ -1191,6 +1192,118 @@ package lkb_fmgr_pkg;
       model.zeroize();
       env.settle("chain flush, zeroize");
       env.check_state("chain flush, zeroize");
+    endtask
+
+    // The ring buffer, feed, fix bus, tag checks and ECC errors of the array's reads tie their
+    // alarms to one chain too. Two such sources of one chain in a cycle still retry that chain
+    // alone. Tied alarms of both chains in one cycle, or a tied alarm beside an untied one, flush
+    // both.
+    task automatic test_chain_sources();
+      bus_e buses[5] = '{BUS_ARR, BUS_ARR, BUS_ARR, BUS_RESID, BUS_MEM};
+      bit [3:0] sources[5] = '{
+          `LKB_ASRC_RING, `LKB_ASRC_FEED, `LKB_ASRC_FIXBUS, `LKB_ASRC_RES_TAG, `LKB_ASRC_ECC
+      };
+      alarm_t al[$];
+      bus_alarm_t list[$];
+      int at;
+      env.reset();
+      env.job_start(16'h0C4C);
+
+      for (int k = 0; k < 10; k++) begin
+        bit chain = k[0];
+        string what = $sformatf("tied source %0d on chain %0d", sources[k/2], chain);
+        al.delete();
+        al.push_back(mk(sources[k/2], chain, 0, 8'(k), 0, 16'(k + 1)));
+        env.issue(0);
+        env.issue(1);
+        env.tick(2);
+        env.vif.alarm_one[buses[k/2]] = 1;
+        env.fire1(buses[k/2], al[0]);
+        env.vif.alarm_one = 0;
+        if (chain) begin
+          env.end_op(0);
+          env.tick(3);
+          env.end_op(1, 1);
+        end else begin
+          env.end_op(1, 1);
+          env.tick(5);
+          env.end_op(0, 1);
+        end
+        env.pending.delete();
+        model.chain_retry(al, chain);
+        env.settle(what);
+        env.issue(chain);
+        env.tick(3);
+        env.end_op(chain, 1);
+        model.end_ok(chain);
+        if (!chain) model.end_ok(1);
+        env.settle({what, ", retried operation commits"});
+        env.check_state(what);
+      end
+
+      // An ECC error and a feed parity error of chain 1 in one cycle
+      al.delete();
+      list.delete();
+      al.push_back(mk(`LKB_ASRC_FEED, 1, 0, 8'd2));
+      al.push_back(mk(`LKB_ASRC_ECC, 1, 0, 0, 0, 16'h2222));
+      list.push_back('{BUS_ARR, al[0]});
+      list.push_back('{BUS_MEM, al[1]});
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      env.vif.alarm_one[BUS_ARR] = 1;
+      env.vif.alarm_one[BUS_MEM] = 1;
+      env.fire(list, at);
+      env.vif.alarm_one = 0;
+      env.end_op(0);
+      env.tick(2);
+      env.end_op(1, 1);
+      env.pending.delete();
+      model.chain_retry(al, 1);
+      env.settle("two tied sources of chain 1");
+      env.issue(1);
+      env.tick(2);
+      env.end_op(1, 1);
+      model.end_ok(1);
+      env.settle("two tied sources of chain 1, retried operation commits");
+      env.check_state("two tied sources of chain 1");
+
+      // Tied alarms of both chains in one cycle
+      list.delete();
+      list.push_back('{BUS_ARR, mk(`LKB_ASRC_RING, 0, 0, 8'd4)});
+      list.push_back('{BUS_MEM, mk(`LKB_ASRC_ECC, 1, 0, 0, 0, 16'h3333)});
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      env.vif.alarm_one[BUS_ARR] = 1;
+      env.vif.alarm_one[BUS_MEM] = 1;
+      env.fire(list, at);
+      env.vif.alarm_one = 0;
+      env.settle("tied alarms of both chains");
+      env.issue(0);
+      env.issue(1);
+      env.end_op(0);
+      env.end_op(1);
+      env.settle("tied alarms of both chains, both commit");
+      env.check_state("tied alarms of both chains");
+
+      // An ECC error that its source does not tie, beside a tied alarm of the same chain
+      list.delete();
+      list.push_back('{BUS_RESID, mk(`LKB_ASRC_RES_TAG, 0, 0, 0, 0, 16'h0021)});
+      list.push_back('{BUS_MEM, mk(`LKB_ASRC_ECC, 0, 0, 0, 0, 16'h4444)});
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      env.vif.alarm_one[BUS_RESID] = 1;
+      env.fire(list, at);
+      env.vif.alarm_one = 0;
+      env.settle("tied and untied alarms of chain 0");
+      env.issue(0);
+      env.issue(1);
+      env.end_op(0);
+      env.end_op(1);
+      env.settle("tied and untied alarms of chain 0, both commit");
+      env.check_state("tied and untied alarms of chain 0");
     endtask
 
     task automatic test_end_fail();

@@ -35,6 +35,7 @@ module lkb_fmgr_tb;
       .seq_alarm        (vif.alarm[BUS_SEQ]),
       .mem_alarm_valid  (vif.alarm_valid[BUS_MEM]),
       .mem_alarm        (vif.alarm[BUS_MEM]),
+      .mem_alarm_one    (vif.alarm_one[BUS_MEM]),
       .op_issue         (vif.op_issue),
       .op_desc          (vif.op_desc),
       .op_end           (vif.op_end),

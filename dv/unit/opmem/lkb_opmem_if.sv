@@ -37,4 +37,5 @@ interface lkb_opmem_if (
   logic [              `LKB_CYC_W-1:0] ecc_uncorr_count;
   logic                                alarm_valid;
   logic [            `LKB_ALARM_W-1:0] alarm;
+  logic                                alarm_one;
 endinterface

@@ -56,7 +56,8 @@ module lkb_opmem_tb;
       .ecc_corr_count  (bus.ecc_corr_count),
       .ecc_uncorr_count(bus.ecc_uncorr_count),
       .alarm_valid     (bus.alarm_valid),
-      .alarm           (bus.alarm)
+      .alarm           (bus.alarm),
+      .alarm_one       (bus.alarm_one)
   );
 
   // Residue of every engine write, one cycle later, from the port's data.
@@ -393,6 +394,24 @@ module lkb_opmem_tb;
     env.read_row(6, 2, 41);
     env.drain();
     env.check_counters("two doubles in one cycle");
+
+    // Array reads of one chain in one cycle tie the alarm to that chain, and of both chains do not
+    for (int both = 0; both < 2; both++) begin
+      env.write_row(3, 50 + both, {$urandom, $urandom});
+      env.write_row(5, 52 + both, {$urandom, $urandom});
+      env.run(2);
+      flip(3, 50 + both, 0, 7);
+      flip(3, 50 + both, 0, 30);
+      flip(5, 52 + both, 1, 0);
+      flip(5, 52 + both, 1, 38);
+      env.rd_req[`LKB_RD_ARR_N]  = 1'b1;
+      env.rd_bank[`LKB_RD_ARR_N] = 5;
+      env.rd_row[`LKB_RD_ARR_N]  = 52 + both;
+      env.rd_side[`LKB_RD_ARR_N] = 11'h3;
+      env.read_row(`LKB_RD_ARR_A, 3, 50 + both, 2'b11, both[0]);
+      env.drain();
+      env.check_counters($sformatf("array doubles of %0d chains", both + 1));
+    end
 
     // Host reads: single is corrected, double gives host_rerr and no alarm
     row = 900;

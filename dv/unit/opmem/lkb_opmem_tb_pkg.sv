@@ -162,6 +162,7 @@ package lkb_opmem_tb_pkg;
   typedef struct {
     longint             due;
     logic [ALARM_W-1:0] alarm;
+    bit                 one;
   } alarm_expect_t;
 
   class lkb_opmem_env;
@@ -422,6 +423,8 @@ package lkb_opmem_tb_pkg;
         if (bus.alarm_valid === 1'b1) begin
           score.check(bus.alarm === expected_alarm.alarm, $sformatf(
                       "alarm %h, expected %h", bus.alarm, expected_alarm.alarm));
+          score.check(bus.alarm_one === expected_alarm.one, $sformatf(
+                      "alarm_one %b, expected %b", bus.alarm_one, expected_alarm.one));
         end
       end
     endfunction
@@ -459,6 +462,8 @@ package lkb_opmem_tb_pkg;
       int            alarm_word;
       int            alarm_row;
       bit            alarm_chain;
+      bit     [ 1:0] array_chains;
+      bit            other_port;
       int            errors;
 
       if (!rst_n) begin
@@ -481,6 +486,8 @@ package lkb_opmem_tb_pkg;
         alarm_word  = 0;
         alarm_row   = 0;
         alarm_chain = 1'b0;
+        array_chains = 2'b00;
+        other_port = 1'b0;
         for (int port = 0; port < NUM_RD; port++) begin
           if (rd_req[port]) begin
             read.due  = cycle + longint'(LAT);
@@ -499,6 +506,9 @@ package lkb_opmem_tb_pkg;
                 alarm_row   = rd_row[port];
                 alarm_chain = rd_side[port][`LKB_SIDE_CHAIN];
               end
+              if (double_error && port <= `LKB_RD_ARR_N)
+                array_chains[rd_side[port][`LKB_SIDE_CHAIN]] = 1'b1;
+              else if (double_error) other_port = 1'b1;
             end
             port_queue[port].push_back(read);
           end
@@ -511,6 +521,7 @@ package lkb_opmem_tb_pkg;
           expected_alarm.alarm[`LKB_AL_CHAIN] = alarm_chain;
           expected_alarm.alarm[14:12] = 3'(alarm_bank);
           expected_alarm.alarm[11:0] = 12'(alarm_row * 2 + alarm_word);
+          expected_alarm.one = !other_port && (array_chains == 2'b01 || array_chains == 2'b10);
           alarm_queue.push_back(expected_alarm);
         end
 
