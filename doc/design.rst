@@ -149,6 +149,13 @@ engine read raises an ``ECC`` alarm naming the bank and word address, and the
 returned data is then undefined. On a host read it gives SLVERR and is counted
 in the uncorrectable counter, and it raises no alarm.
 
+The alarm also carries the chain bit of the read's sideband. ``alarm_one`` is
+set when every failing word of the cycle was read on one of the four array
+ports (ARR_A to ARR_N) and they all name one chain, because those words go to
+one multiplication of that chain and nowhere else. A failing word on an
+lkb_fadd port or on SEQ_E clears it. The exponent words drive the windows of
+both chains, so an error there always flushes both.
+
 Write residue
 ~~~~~~~~~~~~~
 
@@ -649,12 +656,45 @@ ring as the second of a new pair, about 107 cycles after it started. The
 worst cases measured by ``chainretry`` (``make test-datapath-full``) are
 given in ``verification.rst``.
 
-The array ties an alarm to one chain with ``alarm_one``. It is set only when
-every error of the cycle is a PE error (PE_CSA, PE_REG, PE_QADD, PE_PASS)
-from PEs that ran a pass of the named chain in the two cycles before, and no
-ring, feed, fix-bus or control error is present. The errors report on those
-two cycles, and a PE between passes forwards operand words of either chain
-under the chain of its last pass, so an error there is not tied to a chain.
+The array ties an alarm to one chain with ``alarm_one``. It is set when every
+error of the cycle checks data that belongs to one operation of the named
+chain:
+
+=================================  ============================================
+Error                              Chain it belongs to
+=================================  ============================================
+PE_CSA, PE_REG, PE_QADD, PE_PASS   The chain of the PE's pass, if the PE ran
+                                   that pass in both cycles the error reports
+                                   on
+RING, ring buffer word parity      The chain whose round pops the word
+FEED, feed register parity         The chain whose schedule loaded the B and Ñ
+                                   words
+FEED, A word parity                The schedule that holds the word
+FIXBUS, at the array register      The chain of the fix pass, if a fix word
+                                   was loaded (``fix_live_reg``)
+FIXBUS, at a PE's fix input        The chain of that PE's fix pass
+ARR_CTL, result word parity        The chain that emitted the word
+=================================  ============================================
+
+Every other error clears ``alarm_one`` for the cycle, so that alarm flushes
+both chains. These are PE errors in the first two cycles of a pass, bypass
+parity of a retired slot, a fix-bus word with no fix pass, and every other
+ARR_CTL check. A PE between passes forwards operand words of either chain
+under the chain of its last pass, and a retired slot records no chain at all. The ARR_CTL checks
+watch the schedules, the ring buffer pointers, the result stream and the
+issue, which both chains share. A wrong count there can place a pass, a read
+or a result word of the other operation, and a shift by whole words does not
+change a residue, so the other chain's own end check could miss it.
+
+The words that the tied errors check are used by the one operation only.
+The ring buffer holds the words of one operation's rounds at a time, each
+round's B and Ñ words and A words reach only that round's passes, and only
+one fix pass uses the bus. A pointer fault of the ring buffer or a fault in
+one schedule can still reach the other operation, but it does so whether or
+not a parity error is seen, and the other operation's own checks (its PE
+checks, its end check and its ARR_CTL counts) stop it from committing either
+way.
+
 Because one alarm record is sent per cycle, the flag also covers the errors
 that lost the priority selection.
 
@@ -775,10 +815,14 @@ the slot whose tag failed). The detail field of ``RES_MUL`` gives the reason
 in bits 15:12 (1 product identity, 2 vector prediction, 3 write path) and the
 slot in bits 5:0.
 
-``alarm_one`` is set with a ``RES_MUL`` alarm when no tag check failed in the
-same cycle, because the end check belongs to the operation that just ended. A
-tag mismatch can come from a bank or address select that both chains use, so
-``RES_TAG`` never sets it.
+``alarm_one`` is set when every check that fails in the cycle names the same
+chain. The end check belongs to the operation that just ended. A tag check
+belongs to the operation that read the stream, whose chain the sideband
+carries, because each stream is summed and checked on its own. A bank or
+address select that both chains use can fail reads of both, but every read
+of the other chain is checked against its own tag, so that chain alarms for
+itself before it can commit. A flipped chain bit in a sideband moves one
+row's residue to the other chain's sum, which then fails as well.
 
 The 64 valid bits of the slot tags share one extended Hamming word (64 data
 and 8 check bits) that is decoded every cycle. Readers get the corrected bits,
@@ -1145,8 +1189,8 @@ Retry of one chain
 
 When both chains have a multiplication in flight and every alarm of a cycle
 names the same chain with its source's ``alarm_one`` set (``arr_alarm_one``,
-``fadd_alarm_one``, ``resid_alarm_one``), lkb_fmgr opens a chain flush
-(``ST_CHAIN``) instead of pulsing ``dp_flush``. The failing operation runs on
+``fadd_alarm_one``, ``resid_alarm_one``, ``mem_alarm_one``), lkb_fmgr opens a
+chain flush (``ST_CHAIN``) instead of pulsing ``dp_flush``. The failing operation runs on
 to its ``op_end``, which is not committed, and further alarms of that chain
 until then join the event. The other chain runs on and commits. When the
 dropped operation has ended, lkb_fmgr counts the failure for that chain,
@@ -1156,7 +1200,7 @@ records the first alarm for the retirement rule as usual, and pulses
 Everything else falls back to the full flush of the table above, with the
 event kept open so that both chains' failures count:
 
-- an alarm of the other chain, or one without ``alarm_one``, or a SEQ, ECC or
+- an alarm of the other chain, or one without ``alarm_one``, or a SEQ or
   VERIFY alarm, while the chain flush is open;
 - any alarm while a retried operation has not been issued again yet;
 - a decision that is not a plain retry: a third failure (abort), a VERIFY
@@ -1170,6 +1214,30 @@ commits. A retry is never pulsed in the same cycle as a commit.
 
 A retried operation goes into the array as the second of a pair when the
 other chain still runs, so it waits for the ring as any second operation does.
+
+These alarms never set ``alarm_one``, and they always flush both chains:
+
+=====================================  =========================================
+Alarm                                  Why it is not tied to one chain
+=====================================  =========================================
+SEQ                                    The sequencer's state decides what both
+                                       chains issue next
+VERIFY                                 Always an abort
+ARR_CTL other than the result word     Shared control of the array (above)
+parity
+RING, FEED from a retired slot's       The bypass records no chain
+bypass
+FIXBUS with no fix pass                No operation owns the word
+PE errors in the first two cycles      The PE may have forwarded words of the
+of a pass                              other chain
+FADD from the guard, the N' engines,   Control that both chains share, in
+the pending-result clash and the       lkb_fadd
+extra-word and zero checks
+ECC on a read of lkb_fadd or of the    No chain owns the word (the exponent)
+exponent                               or no pair is in flight
+Tag and end checks of both chains in   Both chains failed
+one cycle
+=====================================  =========================================
 
 Budgets
 -------

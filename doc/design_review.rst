@@ -388,3 +388,75 @@ worked through the RTL, and each row gives the outcome.
      - None
      - None needed.
      - ``test-top-fault`` ``chain_retry``
+
+   * - C10
+     - A ring buffer word popped for chain 0's round fails its parity while
+       chain 1 is in flight. It flushed both. The buffer holds the words of one
+       operation's rounds at a time and a popped word goes only to that round's
+       passes, so the RING alarm now names the chain of the popping round with
+       ``alarm_one``, and chain 0 is retried alone. A pointer fault can make
+       chain 1 read a wrong word too, but it does so with or without this
+       parity error, and chain 1's end check and the ring count checks
+       (ARR_CTL) see it either way.
+     - Low
+     - RING from the buffer is tied to the popping chain. RING from a retired
+       slot's bypass still flushes both, because the slot records no chain.
+     - ``test-datapath`` ``chainsrc`` (ring buffer, s = 64 in the full build);
+       ``test-top-fault`` ``chain_sources`` (ring buffer, 512-bit key)
+   * - C11
+     - A B or Ñ word in the feed register, or an A word at a pass start, fails
+       its parity. It flushed both. The feed register holds the words of one
+       schedule's round, and the A word belongs to its schedule's pass, so
+       FEED now names that chain with ``alarm_one``. A fault that makes the
+       other schedule load the feed in the same cycle corrupts a word of the
+       round that really uses it, and the passes of that round fail their
+       per-pass checks, which take \|B\| and \|Ñ\| from the tags.
+     - Low
+     - FEED from the feed register and the A word is tied to its chain. FEED
+       from a retired slot's bypass still flushes both.
+     - ``test-datapath`` ``chainsrc`` (feed); ``test-top-fault``
+       ``chain_sources`` (feed)
+   * - C12
+     - A fix-bus word fails its parity at the array register or at the fix
+       PE's input. It flushed both. Only one fix pass uses the bus at a time,
+       because the second operation goes only after the first has read its
+       last N row, so FIXBUS now names the chain of the fix pass. A word in
+       the array register with no fix pass running is not tied. While a PE
+       sees a bad fix word it drops its other checks for the rest of the pass
+       (the known issue of the fix input), and the other chain now commits
+       instead of being flushed. That needs a second, independent fault in
+       the same PE and pass, and the other chain's end check still sees a
+       wrong operand word.
+     - Low
+     - FIXBUS is tied to the chain of the fix pass (``fix_live_reg`` beside the
+       bus register, the PE's own pass chain at its input).
+     - ``test-datapath`` ``chainsrc`` (fix bus); ``test-top-fault``
+       ``chain_sources`` (fix bus); ``fixbus_perm`` still ends in an abort
+       with no retirement
+   * - C13
+     - A tag check fails on a read stream of chain 0. It flushed both, because
+       a bank or address select fault could be shared. Every stream is summed
+       and checked on its own, so a select fault that reaches a read of chain 1
+       fails chain 1's own check before chain 1 can commit. A flipped sideband
+       chain bit moves the row's residue to the other chain's sum, and both
+       fail. RES_TAG now sets ``alarm_one`` when every failing check of the
+       cycle names one chain. A slot corrupted by an earlier write fails every
+       retry and the job aborts, as it did with the full flush.
+     - Low
+     - RES_TAG is tied to the chain in the stream's sideband. Checks of both
+       chains in one cycle still flush both.
+     - ``test-datapath`` ``chainsrc`` (tag check); ``test-top-fault``
+       ``chain_sources`` (tag check); ``test-fmgr`` (tied sources)
+   * - C14
+     - A SECDED double error on an array read of chain 1. It flushed both. The
+       word goes to one multiplication of chain 1 only, so the ECC alarm now
+       sets ``alarm_one`` for reads of the four array ports. Exponent words
+       (SEQ_E) steer both chains and lkb_fadd reads have no pair in flight, so
+       those still flush both. A double error stored in the macro fails every
+       retry and ends in an abort, as before.
+     - Low
+     - lkb_opmem keeps, beside each bank's chain bit, whether the read came
+       from an array port, and ties the alarm when every failing word of the
+       cycle is such a read of one chain.
+     - ``test-opmem`` ``ecc``; ``test-datapath`` ``chainsrc`` (ECC);
+       ``test-top-fault`` ``chain_sources`` (ECC on MD); ``test-fmgr``
