@@ -460,3 +460,16 @@ worked through the RTL, and each row gives the outcome.
        cycle is such a read of one chain.
      - ``test-opmem`` ``ecc``; ``test-datapath`` ``chainsrc`` (ECC);
        ``test-top-fault`` ``chain_sources`` (ECC on MD); ``test-fmgr``
+   * - C15
+     - A result word of chain 0 fails its parity on the way to lkb_fadd. It
+       raised ARR_CTL, which flushed both. The word belongs to the operation
+       whose PE emitted it, so the result word parity now names that chain
+       with ``alarm_one``. Two PEs emitting in one cycle, and every other
+       ARR_CTL check, still flush both. A flipped chain bit on the result
+       stream sends the word to the other chain's sums, and both end checks
+       fail.
+     - Low
+     - The result word parity is taken out of the shared ARR_CTL checks and
+       tied to ``res_chain_reg``.
+     - ``test-datapath`` ``chainsrc`` (result word); ``test-top-fault``
+       ``chain_sources`` (result word)

@@ -121,6 +121,18 @@ module lkb_fault_inject (
       FI_SEQ_EXP_INDEX:
       return lkb_tb_top.dut.u_seq.u_step.u_exp.busy &&
           lkb_tb_top.dut.u_seq.u_step.u_exp.issued_reg == 3'd0;
+      FI_FEED_B: return lkb_tb_top.dut.u_mmarray.feed_valid_reg;
+      FI_RES_WORD: return lkb_tb_top.dut.u_mmarray.res_valid_reg;
+      FI_RING_WORD: return lkb_tb_top.dut.u_mmarray.ring_count_reg != 0;
+      FI_STREAM_ROW: return lkb_tb_top.dut.u_resid.g_stream[`LKB_RD_ARR_B].u_stream.s1_valid;
+      FI_MD_READ: begin
+        if (target.pe == 0)
+          return lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].array_decode_reg &&
+              lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.check_decode_reg[0];
+        else
+          return lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].array_decode_reg &&
+              lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.check_decode_reg[1];
+      end
       FI_PE_FIX_PREV: begin
         case (target.pe)
           0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_on;
@@ -214,6 +226,18 @@ module lkb_fault_inject (
       end
       FI_BANK_WE: return writing_bank() >= 0 && bank_write(writing_bank()) [b];
       FI_BANK_ROW: return writing_bank() >= 0 && bank_row(writing_bank()) [b];
+      FI_FEED_B: return lkb_tb_top.dut.u_mmarray.feed_b_reg[b];
+      FI_RES_WORD: return lkb_tb_top.dut.u_mmarray.res_word_reg[b];
+      FI_RING_WORD:
+      return lkb_tb_top.dut.u_mmarray.ring_mem[lkb_tb_top.dut.u_mmarray.ring_rd_reg][b];
+      FI_STREAM_ROW:
+      return lkb_tb_top.dut.u_resid.g_stream[`LKB_RD_ARR_B].u_stream.s1_word0[b];
+      FI_MD_READ: begin
+        if (target.pe == 0)
+          return lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[0].u_ram.u_macro.rd_out[b];
+        else
+          return lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[1].u_ram.u_macro.rd_out[b];
+      end
       default: return 0;
     endcase
   endfunction
@@ -293,6 +317,24 @@ module lkb_fault_inject (
       FI_FADD_OPC: lkb_tb_top.dut.u_fadd.opc_reg[b] <= value;
       FI_FADD_GE: lkb_tb_top.dut.u_fadd.ge_reg <= value;
       FI_PE_FIX_PREV: poke_fix_prev(target, value);
+      FI_FEED_B: lkb_tb_top.dut.u_mmarray.feed_b_reg[b] <= value;
+      FI_RES_WORD: lkb_tb_top.dut.u_mmarray.res_word_reg[b] <= value;
+      FI_RING_WORD:
+      lkb_tb_top.dut.u_mmarray.ring_mem[lkb_tb_top.dut.u_mmarray.ring_rd_reg][b] <= value;
+      FI_STREAM_ROW: lkb_tb_top.dut.u_resid.g_stream[`LKB_RD_ARR_B].u_stream.s1_word0[b] <= value;
+      FI_MD_READ: begin
+        if (target.pe == 0) begin
+          lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[0].u_ram.u_macro.rd_out[b] <=
+              value;
+          lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[0].u_ram.u_macro.rd_out[b+1] <=
+              !lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[0].u_ram.u_macro.rd_out[b+1];
+        end else begin
+          lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[1].u_ram.u_macro.rd_out[b] <=
+              value;
+          lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[1].u_ram.u_macro.rd_out[b+1] <=
+              !lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[1].u_ram.u_macro.rd_out[b+1];
+        end
+      end
       FI_BANK_WE, FI_BANK_ROW: poke_bank(target, value);
       FI_BANK_DATA: poke_bank_data(target);
       default: ;

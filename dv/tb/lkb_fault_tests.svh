@@ -32,7 +32,12 @@ typedef enum int {
   FI_SEQ_VERI,
   FI_SEQ_EQ,
   FI_SEQ_EXP_INDEX,
-  FI_SEQ_STATE
+  FI_SEQ_STATE,
+  FI_FEED_B,
+  FI_RING_WORD,
+  FI_STREAM_ROW,
+  FI_MD_READ,
+  FI_RES_WORD
 } lkb_fault_kind;
 
 // pe also selects the element of an array register (the exponent rows) or,
@@ -44,7 +49,11 @@ typedef enum int {
 // the check bits 38:32. For FI_SEQ_EXP_INDEX pe 0 is the exponent row index
 // of the first decoder's reads and pe 1 its complemented copy. FI_SEQ_STATE
 // flips a bit of the sequencer state while it is idle (pe 0), checking the
-// lengths (pe 1) or opening the output slot (pe 2).
+// lengths (pe 1) or opening the output slot (pe 2). FI_FEED_B flips a bit of the B
+// word in the array's feed register, FI_RING_WORD one of the ring buffer word read next,
+// FI_RES_WORD one of the array's result word, FI_STREAM_ROW one of the row residue in lkb_resid's
+// tag check of the B stream, and FI_MD_READ flips bits index and index + 1 of a code word that MD
+// (word pe) returns to an array port, which is a double error.
 typedef struct {
   lkb_fault_kind kind;
   int pe;
@@ -1603,7 +1612,22 @@ class lkb_chain_fault_tests extends lkb_fault_tests;
   // issue more than the clean one, that issue repeats an operation of the pair, and the other
   // chain commits between the flip and the repeat.
   task test_chain_retry();
-    lkb_key signer = key("0256_a");
+    chain_retry_with(key("0256_a"), target(FI_PE_LINK, 1, 7), "chain retry");
+  endtask
+
+  // The same for the other sources that tie their alarm to one chain: the feed, the fix bus, the
+  // array's result word, the tag check of a stream, an ECC double error in a read of MD, and the ring buffer, which the
+  // reduced build uses only past 5 words of a prime
+  task test_chain_sources();
+    chain_retry_with(key("0256_a"), target(FI_FEED_B, 0, 9), "feed");
+    chain_retry_with(key("0256_a"), target(FI_FIX_WORD, 0, 3), "fix bus");
+    chain_retry_with(key("0256_a"), target(FI_RES_WORD, 0, 17), "result word");
+    chain_retry_with(key("0256_a"), target(FI_STREAM_ROW, 0, 2), "tag check");
+    chain_retry_with(key("0256_a"), target(FI_MD_READ, 0, 5), "ECC");
+    chain_retry_with(key("0512_a"), target(FI_RING_WORD, 0, 12), "ring buffer");
+  endtask
+
+  task chain_retry_with(lkb_key signer, lkb_fault_target flip, string label);
     bit [`LKB_OP_W-1:0] clean_trace[$];
     longint unsigned clean_issue[$];
     longint unsigned clean_commit[$];
@@ -1646,10 +1670,12 @@ class lkb_chain_fault_tests extends lkb_fault_tests;
         int chain;
         bit shifted = 1;
         bit other_commit = 0;
+        bit other_held = 0;
+        int other_last = -1;
         longint unsigned span;
-        string what = $sformatf("chain retry, flip %0d cycles after issue %0d", delay, at);
+        string what = $sformatf("%s, flip %0d cycles after issue %0d", label, delay, at);
 
-        arm_flip(target(FI_PE_LINK, 1, 7), at, delay);
+        arm_flip(flip, at, delay);
         run_faulted(faulted, allowed, what);
         expect_fired(what);
         disarm();
@@ -1679,23 +1705,37 @@ class lkb_chain_fault_tests extends lkb_fault_tests;
           continue;
         end
 
-        // The other chain commits after the flip and before the repeat
+        // The other chain commits after the flip and before the repeat, or its operation stays in
+        // flight from before the flip until the repeat and is not issued again. A flush of both
+        // would have issued it again, so either way only the faulted chain was retried.
         chain = trace[split][`LKB_OP_CHAIN];
         foreach (lkb_fault_ctl::commit_cycle[c])
           if (lkb_fault_ctl::commit_chain[c] != chain[0] &&
               lkb_fault_ctl::commit_cycle[c] > lkb_fault_ctl::fired_cycle &&
               lkb_fault_ctl::commit_cycle[c] < lkb_fault_ctl::issue_cycle[split])
             other_commit = 1;
+        for (int i = split - 1; i >= 0 && other_last < 0; i--)
+          if (trace[i][`LKB_OP_CHAIN] != chain[0]) other_last = i;
+        if (!other_commit && other_last >= 0 &&
+            lkb_fault_ctl::issue_cycle[other_last] < lkb_fault_ctl::fired_cycle) begin
+          other_held = 1;
+          foreach (lkb_fault_ctl::commit_cycle[c])
+            if (lkb_fault_ctl::commit_chain[c] != chain[0] &&
+                lkb_fault_ctl::commit_cycle[c] > lkb_fault_ctl::issue_cycle[other_last] &&
+                lkb_fault_ctl::commit_cycle[c] < lkb_fault_ctl::issue_cycle[split])
+              other_held = 0;
+        end
         $display("%s: issue %0d repeats issue %0d of chain %0d, the other chain %s", what, split,
                  again, chain, other_commit ? string'("committed in between") :
+                 other_held ? string'("stayed in flight") :
                  string'("did not commit in between"));
-        if (!other_commit) continue;
+        if (!other_commit && !other_held) continue;
 
         // What the retry added to the job, against one multiplication plus 100 cycles
         span = lkb_fault_ctl::commit_cycle[$] - lkb_fault_ctl::issue_cycle[0];
         $display(
-            "measured chain retry: chain %0d retried alone (%s of the pair) while chain %0d committed, job %0d cycles against %0d clean, %0d more, one MM %0d",
-            chain, role ? string'("second") : string'("first"), !chain, span, clean_span,
+            "measured %s: chain %0d retried alone (%s of the pair) while chain %0d ran on, job %0d cycles against %0d clean, %0d more, one MM %0d",
+            label, chain, role ? string'("second") : string'("first"), !chain, span, clean_span,
             span - clean_span,
             op_cycles);
         lkb_report::check(span - clean_span <= op_cycles + 100, $sformatf(
@@ -1707,10 +1747,10 @@ class lkb_chain_fault_tests extends lkb_fault_tests;
         shown[role] = 1;
       end
       lkb_report::check(shown[role] != 0, $sformatf(
-                        "no flip in the %s operation of the pair gave a retry of one chain",
-                        role ? string'("second") : string'("first")));
+                        "%s: no flip in the %s operation of the pair gave a retry of one chain",
+                        label, role ? string'("second") : string'("first")));
     end
-    $display("chain retry: %0d faulted jobs", runs);
+    $display("%s: %0d faulted jobs", label, runs);
   endtask
 
   // Index in the clean commit record of the commit of the operation issued at index at. The
@@ -1731,6 +1771,7 @@ class lkb_chain_fault_tests extends lkb_fault_tests;
   task run(string name);
     case (name)
       "chain_retry": test_chain_retry();
+      "chain_sources": test_chain_sources();
       default: super.run(name);
     endcase
   endtask

@@ -20,7 +20,7 @@ TOP_FAULT_TESTS := transient_precompute transient_exponent transient_verify tran
   transient_fadd transient_retry retire retire_second fixbus abort_lock abort_release r1_iter r2_exponent \
   r2_length r3_sweep r4_fadd r5_tag selects selects_crt reset_sweep fixbus_perm fixpass_pe len_flip \
   tagvalid_flip wrpath_flip vec_faults fadd_ctl mm_lenb seq_frame seq_job \
-  seq_issue seq_state chain_retry
+  seq_issue seq_state chain_retry chain_sources
 
 # Cycle watchdogs; a test still running at its limit fails
 TOP_WATCHDOG_reduced := 4000000
