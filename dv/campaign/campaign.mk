@@ -7,20 +7,23 @@ CAMP_PY := python3 $(CAMP_DIR)/campaign.py
 CAMP_MACRO_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
 
 # Full campaign: two RSA-2048 keys, each with two blinded exponents and
-# messages (key:seed), 500 flips per group spread evenly over the jobs. Two
-# jobs run at once, each with two children, so six runs at most.
+# messages (key:seed), 500 flips per group spread evenly over the jobs. Every
+# job runs at once. CAMP_PARALLEL simulations run at a time over all of them,
+# each job keeps at most CAMP_MAX forked runs (running or waiting for their
+# turn), and CAMP_CONFIRM percent of the flips are carried to the end of the
+# job after they converge.
 CAMP_JOBS_full := 2048_a:1 2048_a:2 2048_b:1 2048_b:2
 CAMP_PER_GROUP_full := 500
-CAMP_PARALLEL_full := 2
-CAMP_MAX_full := 2
-CAMP_CONFIRM_full := 45
+CAMP_PARALLEL_full := 6
+CAMP_MAX_full := 16
+CAMP_CONFIRM_full := 3
 CAMP_WATCHDOG_full := 20000000
 # The CI sample: one 512-bit job of the reduced build, 10 flips per group
 CAMP_JOBS_reduced := 0512_a:1
 CAMP_PER_GROUP_reduced := 10
-CAMP_PARALLEL_reduced := 1
-CAMP_MAX_reduced := 4
-CAMP_CONFIRM_reduced := 25
+CAMP_PARALLEL_reduced := 4
+CAMP_MAX_reduced := 8
+CAMP_CONFIRM_reduced := 10
 CAMP_WATCHDOG_reduced := 4000000
 
 # Retry limit of RSA-2048: one 1,024-bit multiplication (126 cycles) plus 100.
@@ -46,59 +49,59 @@ $(BUILD)/campaign-%/Vlkb_tb_top: $(BUILD)/campaign-%/lkb_camp_state.sv $(CAMP_DE
 	  $(TOP_CHECKERS) $(TOP_TB_SRC) $(CAMP_SRC) $< --Mdir $(@D) -o Vlkb_tb_top \
 	  > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
-# A run still apart from the fault-free one this many commits after its flip
-# stops until the parent's job is done, then runs to the end of the job
-CAMP_PARK := 20
-
-# $(1) build. Fault-free runs of every job in parallel, the plan, then the
-# forked runs, CAMP_PARALLEL jobs at a time with at most CAMP_MAX children
-# each, and the summary. With CAMP_RESUME set, the fault-free runs and the
-# plan of the last run are kept, which is safe because the parent of the
-# forked runs checks every commit digest of its job against them.
+# $(1) build. Fault-free runs of every job, the plan, then the forked runs of
+# every job and the summary. With CAMP_RESUME set, the fault-free runs of the
+# last run are kept, which is safe because the parent of the forked runs
+# checks every commit digest of its job against them. CAMP_ONLY names a file
+# of flip numbers, and the plan keeps those flips alone.
 define camp_run
-	@dir=$(BUILD)/campaign-$(1); jobs="$(CAMP_JOBS_$(1))"; count=$$(echo $$jobs | wc -w); failed=0; \
-	if [ -n "$(CAMP_RESUME)" ] && [ -f $$dir/run/plan$$((count - 1)).txt ]; then \
-	  echo "$(2): fault-free runs and plan kept from the last run"; rm -f $$dir/run/results*.txt; \
+	@dir=$(BUILD)/campaign-$(1); run=$$dir/run; jobs="$(CAMP_JOBS_$(1))"; count=$$(echo $$jobs | wc -w); \
+	failed=0; begin=$$(date +%s); slots="+CAMP_SLOTS=$$run/slots +CAMP_PARALLEL=$(CAMP_PARALLEL_$(1))"; \
+	if [ -n "$(CAMP_RESUME)" ] && [ -f $$run/golden$$((count - 1)).txt ]; then \
+	  echo "$(2): fault-free runs kept from the last run"; \
 	else \
-	  rm -rf $$dir/run; mkdir -p $$dir/run; index=0; pids=""; goldens=""; plans=""; \
+	  rm -rf $$run; mkdir -p $$run/slots; index=0; pids=""; \
 	  for job in $$jobs; do \
 	    key=$${job%%:*}; seed=$${job##*:}; \
 	    $$dir/Vlkb_tb_top +TEST=campaign +SEED=$$seed +CAMP_KEY=$$key +WATCHDOG=$(CAMP_WATCHDOG_$(1)) \
-	      +TARGET=$(2) +CAMP_GOLDEN=$$dir/run/golden$$index.txt $(TOP_RUN_FLAGS) \
-	      > $$dir/run/golden$$index.log 2>&1 & pids="$$pids $$!"; \
-	    goldens="$$goldens $$dir/run/golden$$index.txt"; plans="$$plans $$dir/run/plan$$index.txt"; \
+	      +TARGET=$(2) +CAMP_GOLDEN=$$run/golden$$index.txt $$slots $(TOP_RUN_FLAGS) \
+	      > $$run/golden$$index.log 2>&1 & pids="$$pids $$!"; \
 	    index=$$((index + 1)); \
 	  done; \
 	  for pid in $$pids; do wait $$pid || failed=1; done; \
-	  for log in $$dir/run/golden*.log; do \
-	    echo "$(2) fault-free run $$log: $$(tail -n 1 $$log)"; grep -h '^measured\|^FAIL' $$log; \
-	    tail -n 1 $$log | grep -Eq '^[0-9]+ passed, 0 failed$$' || failed=1; \
-	  done; \
-	  if [ $$failed -ne 0 ]; then echo "$(2): a fault-free run failed"; exit 1; fi; \
-	  $(CAMP_PY) plan --targets $$dir/targets.txt --golden $$goldens --plans $$plans \
-	    --per-group $(CAMP_PER_GROUP_$(1)) || exit 1; \
 	fi; \
-	index=0; pids=""; plans=""; results=""; \
+	for log in $$run/golden*.log; do \
+	  echo "$(2) fault-free run $$log: $$(tail -n 1 $$log)"; grep -h '^measured\|^FAIL' $$log; \
+	  tail -n 1 $$log | grep -Eq '^[0-9]+ passed, 0 failed$$' || failed=1; \
+	done; \
+	if [ $$failed -ne 0 ]; then echo "$(2): a fault-free run failed"; exit 1; fi; \
+	rm -f $$run/plan*.txt $$run/results*.txt $$run/fork*.log; mkdir -p $$run/slots; \
+	goldens=""; plans=""; results=""; \
+	for index in $$(seq 0 $$((count - 1))); do \
+	  goldens="$$goldens $$run/golden$$index.txt"; plans="$$plans $$run/plan$$index.txt"; \
+	  results="$$results $$run/results$$index.txt"; \
+	done; \
+	$(CAMP_PY) plan --targets $$dir/targets.txt --golden $$goldens --plans $$plans \
+	  --per-group $(CAMP_PER_GROUP_$(1)) --confirm $(CAMP_CONFIRM_$(1)) $(if $(CAMP_ONLY),--only $(CAMP_ONLY)) \
+	  || exit 1; \
+	index=0; pids=""; \
 	for job in $$jobs; do \
 	  key=$${job%%:*}; seed=$${job##*:}; \
 	  $$dir/Vlkb_tb_top +TEST=campaign +SEED=$$seed +CAMP_KEY=$$key +WATCHDOG=$(CAMP_WATCHDOG_$(1)) \
-	    +TARGET=$(2) +CAMP_GOLDEN=$$dir/run/golden$$index.txt +CAMP_PLAN=$$dir/run/plan$$index.txt \
-	    +CAMP_RESULTS=$$dir/run/results$$index.txt +CAMP_MAX=$(CAMP_MAX_$(1)) \
-	    +CAMP_CONFIRM=$(CAMP_CONFIRM_$(1)) +CAMP_PARK=$(CAMP_PARK) $(TOP_RUN_FLAGS) \
-	    > $$dir/run/fork$$index.log 2>&1 & pids="$$pids $$!"; \
-	  plans="$$plans $$dir/run/plan$$index.txt"; results="$$results $$dir/run/results$$index.txt"; \
+	    +TARGET=$(2) +CAMP_GOLDEN=$$run/golden$$index.txt +CAMP_PLAN=$$run/plan$$index.txt \
+	    +CAMP_RESULTS=$$run/results$$index.txt +CAMP_MAX=$(CAMP_MAX_$(1)) $$slots $(TOP_RUN_FLAGS) \
+	    > $$run/fork$$index.log 2>&1 & pids="$$pids $$!"; \
 	  index=$$((index + 1)); \
-	  if [ $$((index % $(CAMP_PARALLEL_$(1)))) -eq 0 ] || [ $$index -eq $$count ]; then \
-	    for pid in $$pids; do wait $$pid; done; pids=""; \
-	  fi; \
 	done; \
-	for i in $$(seq 0 $$((index - 1))); do \
-	  log=$$dir/run/fork$$i.log; echo "$(2) forked runs of job $$i: $$(tail -n 1 $$log)"; \
+	for pid in $$pids; do wait $$pid; done; \
+	for index in $$(seq 0 $$((count - 1))); do \
+	  log=$$run/fork$$index.log; echo "$(2) forked runs of job $$index: $$(tail -n 1 $$log)"; \
 	  tail -n 1 $$log | grep -Eq '^[0-9]+ passed, 0 failed$$' || { grep -h '^FAIL' $$log | head -n 20; failed=1; }; \
 	done; \
-	$(CAMP_PY) summary --name $(2) --plans $$plans --results $$results \
-	  --retry-limit $(CAMP_RETRY_LIMIT_$(1)) $(3) | tee $$dir/run/summary.txt; \
+	$(CAMP_PY) summary --name $(2) --plans $$plans --results $$results --targets $$dir/targets.txt \
+	  --retry-limit $(CAMP_RETRY_LIMIT_$(1)) $(3) | tee $$run/summary.txt; \
 	status=$${PIPESTATUS[0]}; \
+	echo "$(2): $$(( $$(date +%s) - begin )) s wall time, $(CAMP_PARALLEL_$(1)) simulations at a time"; \
 	[ $$failed -eq 0 ] && [ $$status -eq 0 ]
 endef
 

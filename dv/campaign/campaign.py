@@ -36,6 +36,7 @@ def read_golden(path):
 def plan(args):
     targets = read_targets(args.targets)
     jobs = [read_golden(path) for path in args.golden]
+    only = read_numbers(args.only) if args.only else None
     rng = random.Random(args.seed)
     entries = [[] for _ in jobs]
     flip = 0
@@ -53,14 +54,33 @@ def plan(args):
                     break
                 pick -= width
             cycle = rng.randrange(start + 1, end)
-            entries[job].append((cycle, flip, index, pick, group, name))
+            entries[job].append([cycle, flip, index, pick, group, name, 0])
             flip += 1
+
+    # The confirmed share is drawn apart, so that the flips stay those of any
+    # earlier plan with the same seed
+    chosen = random.Random(args.seed + 1).sample(range(flip), round(flip * args.confirm / 100.0))
+    for job_entries in entries:
+        for entry in job_entries:
+            entry[6] = 1 if entry[1] in chosen else 0
+
+    kept = 0
     for job, path in enumerate(args.plans):
         with open(path, "w") as handle:
-            handle.write(f"# flip number, state entry, bit, cycle, group, register; job {job}\n")
-            for cycle, number, index, position, group, name in sorted(entries[job]):
-                handle.write(f"flip {number} {index} {position} {cycle} {group} {name}\n")
-    print(f"campaign plan: {flip} flips, {args.per_group} per group, over {len(jobs)} jobs")
+            handle.write(f"# flip number, state entry, bit, cycle, group, register, confirm; job {job}\n")
+            for cycle, number, index, position, group, name, confirm in sorted(entries[job]):
+                if only is not None and number not in only:
+                    continue
+                handle.write(f"flip {number} {index} {position} {cycle} {group} {name} {confirm}\n")
+                kept += 1
+    subset = f", {kept} of them in this run" if only is not None else ""
+    print(f"campaign plan: {flip} flips, {args.per_group} per group, over {len(jobs)} jobs, "
+          f"{len(chosen)} carried to the end after converging{subset}")
+
+
+def read_numbers(path):
+    with open(path) as handle:
+        return {int(word) for word in handle.read().split()}
 
 
 def read_plans(paths):
@@ -78,6 +98,7 @@ def read_plans(paths):
                     "cycle": int(fields[4]),
                     "group": fields[5],
                     "name": fields[6],
+                    "confirm": fields[7] == "1",
                 }
     return flips
 
@@ -122,6 +143,7 @@ def summary(args):
     not_recovered = []
     confirmed = 0
     converged = 0
+    diverged = []
     for number in sorted(flips):
         flip = flips[number]
         result = results.get(number)
@@ -144,27 +166,32 @@ def summary(args):
             converged += 1
             if result.get("status", "-") != "-":
                 confirmed += 1
+            if int(result.get("diverged_at", "-1")) >= 0:
+                diverged.append(number)
         retries = int(result.get("retries", "0"))
         if outcome == "recovered" and retries > 0 and int(result.get("converged_at", "-1")) >= 0:
             costs.append(int(result["shift"]) / retries)
         if outcome not in ("no_effect", "recovered"):
             not_recovered.append((number, flip, result, outcome))
 
+    bits = {}
+    if args.targets:
+        bits = {group: sum(width for _, width, _ in entries) for group, entries in read_targets(args.targets).items()}
     print("Recovery campaign")
     print(f"  jobs: {len(args.plans)}, flips planned: {len(flips)}, results: {len(results)}")
     print()
-    header = ["group", "flips", "no effect", "recovered", "fault", "wrong", "hang", "other", "alarmed"]
+    header = ["group", "bits", "flips", "no effect", "recovered", "fault", "wrong", "hang", "other", "alarmed"]
     print("  " + " ".join(f"{word:>11}" for word in header))
     totals = collections.Counter()
     for group in GROUPS:
         counts = table[group]
         totals.update(counts)
         other = counts["disagree"] + counts["unclassified"]
-        row = [group, counts["hit"], counts["no_effect"], counts["recovered"], counts["fault"],
+        row = [group, bits.get(group, "-"), counts["hit"], counts["no_effect"], counts["recovered"], counts["fault"],
                counts["wrong_release"], counts["hang"], other, counts["alarmed"]]
         print("  " + " ".join(f"{str(value):>11}" for value in row))
     other = totals["disagree"] + totals["unclassified"]
-    row = ["all", totals["hit"], totals["no_effect"], totals["recovered"], totals["fault"],
+    row = ["all", sum(bits.values()) if bits else "-", totals["hit"], totals["no_effect"], totals["recovered"], totals["fault"],
            totals["wrong_release"], totals["hang"], other, totals["alarmed"]]
     print("  " + " ".join(f"{str(value):>11}" for value in row))
     print()
@@ -180,7 +207,8 @@ def summary(args):
     print(f"  finished correctly: {good} of {hit} hit jobs ({rate_all:.1f}%)")
     target = f", target {args.target:.0f}%" if args.target else ", no target in this run"
     print(f"  finished correctly after an alarm: {alarmed_good} of {alarmed} ({rate_alarmed:.1f}%){target}")
-    print(f"  converged early: {converged}, carried to the end after converging: {confirmed}")
+    print(f"  converged early: {converged}, carried to the end after converging: {confirmed}"
+          f" ({len(diverged)} left the fault-free commits)")
     if costs:
         costs.sort()
         over = sum(1 for cost in costs if limit and cost > limit)
@@ -202,7 +230,7 @@ def summary(args):
     if totals["hang"]:
         failed.append(f"{totals['hang']} runs hung")
     if totals["disagree"]:
-        failed.append(f"{totals['disagree']} converged runs did not end correctly")
+        failed.append(f"{totals['disagree']} converged runs did not end correctly or left the fault-free commits")
     if totals["unclassified"]:
         failed.append(f"{totals['unclassified']} runs could not be classified")
     if args.min_confirm and converged and confirmed * 100 < args.min_confirm * converged:
@@ -226,10 +254,13 @@ def main():
     draw.add_argument("--plans", nargs="+", required=True)
     draw.add_argument("--per-group", type=int, required=True)
     draw.add_argument("--seed", type=int, default=1)
+    draw.add_argument("--confirm", type=float, default=3.0, help="percent of flips carried to the end")
+    draw.add_argument("--only", help="file of flip numbers; the plan keeps these alone")
     report = sub.add_parser("summary")
     report.add_argument("--name", required=True)
     report.add_argument("--plans", nargs="+", required=True)
     report.add_argument("--results", nargs="+", required=True)
+    report.add_argument("--targets")
     report.add_argument("--target", type=float, default=0.0)
     report.add_argument("--retry-limit", type=int, default=0)
     report.add_argument("--cost-check", action="store_true")

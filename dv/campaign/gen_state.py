@@ -33,7 +33,7 @@ GROUPS = [
 EXCLUDE = [
     r"^u_fmgr\.u_elog\.",
     r"^u_fmgr\.g_log_in\[",
-    r"^u_fmgr\.(event_|patch_|orig_|fail_count_reg|stage_|log_|wait_reg|state_reg)",
+    r"^u_fmgr\.(event_|patch_|orig_|fail_count_reg|stage_|log_|wait_reg)",
     r"^u_seq\.(mc0_reg|mc1_reg|cyc_reg)$",
     r"^u_opmem\..*(corr|uncorr|ecc_count)",
     r"^u_regs\.",
@@ -47,6 +47,18 @@ KEEP = [
     r"retire",
     r"^u_resid\.u_tags\.",
     r"^u_resid\.ctx_",
+]
+
+# State kept only while a condition holds. The chain flush of lkb_fmgr reads
+# its dropped chain, end flag and wait count in ST_CHAIN alone and sets all
+# three when it enters that state, so elsewhere they are leftovers of the last
+# retry of one chain. The exponent reader of lkb_seq issues nothing while it
+# is not busy, and its next start writes every register it reads, so a
+# rollback that read the rows again leaves only leftovers there.
+KEEP_WHILE = [
+    (r"^u_fmgr\.drop_(chain|end|wait)_reg$", "lkb_tb_top.dut.u_fmgr.state_reg == lkb_tb_top.dut.u_fmgr.ST_CHAIN"),
+    (r"^u_seq\.u_step\.u_exp\.(kind|kind_b|index|index_b|issued|pipe_copy|pipe_sel)_reg$",
+     "lkb_tb_top.dut.u_seq.u_step.u_exp.busy"),
 ]
 
 # Verilator inlines every function into each caller, which makes these case
@@ -96,6 +108,13 @@ def group_of(name):
     for group, pattern in GROUPS:
         if re.search(pattern, name):
             return group
+    return ""
+
+
+def kept_while(name):
+    for pattern, condition in KEEP_WHILE:
+        if re.search(pattern, name):
+            return condition
     return ""
 
 
@@ -159,6 +178,17 @@ def main():
     for start in range(0, len(skipped), 16):
         labels = ", ".join(str(index) for index in skipped[start:start + 16])
         out.append(f"      {labels}: return 0;")
+    out.append("      default: return 1;")
+    out.append("    endcase")
+    out.append("  endfunction")
+    out.append("")
+    out.append("  // State kept only while its condition holds")
+    out.append("  function automatic bit kept_now(int id);")
+    out.append("    case (id)")
+    for index, entry in enumerate(entries):
+        condition = kept_while(entry[0])
+        if condition and not entry[4]:
+            out.append(f"      {index}: return {condition};")
     out.append("      default: return 1;")
     out.append("    endcase")
     out.append("  endfunction")

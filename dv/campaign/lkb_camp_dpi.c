@@ -1,4 +1,4 @@
-// Snapshots of the running simulation by fork(), for the recovery campaign
+// Snapshots of the running simulation by fork(), and the run slots of the recovery campaign
 
 #include <errno.h>
 #include <fcntl.h>
@@ -6,28 +6,30 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <sys/file.h>
 #include <sys/types.h>
 #include <sys/wait.h>
+#include <time.h>
 #include <unistd.h>
 
 #ifdef __cplusplus
 extern "C" {
 #endif
 
-#define LKB_CAMP_MAX_PARKED 4096
-
 static int results_fd = -1;
 static int alive;
 static int in_child;
-
-// Children that stopped themselves to run to the end of the job later
-static pid_t parked[LKB_CAMP_MAX_PARKED];
-static int parked_count;
 
 // Children still running, by process id, with the flip each one carries
 #define LKB_CAMP_MAX_PENDING 4096
 static pid_t pending_pid[LKB_CAMP_MAX_PENDING];
 static int pending_flip[LKB_CAMP_MAX_PENDING];
+
+// Run slots shared by every process of the campaign: a process simulates only
+// while it holds an flock on one of the slot files
+static char slot_dir[512];
+static int slot_count;
+static int slot_fd = -1;
 
 static void write_line(const char* text) {
   char buffer[1024];
@@ -44,15 +46,49 @@ int lkb_camp_open(const char* path) {
   return results_fd >= 0;
 }
 
+// Every attempt opens the slot file again, because an flock belongs to the open
+// file and a forked child shares its parent's
+static void slot_take(void) {
+  if (slot_count <= 0 || slot_fd >= 0) return;
+  for (;;) {
+    for (int i = 0; i < slot_count; i++) {
+      char path[600];
+      snprintf(path, sizeof path, "%s/slot%d", slot_dir, i);
+      int fd = open(path, O_RDWR | O_CREAT, 0644);
+      if (fd < 0) {
+        perror("lkb_camp: slot file");
+        exit(2);
+      }
+      if (flock(fd, LOCK_EX | LOCK_NB) == 0) {
+        slot_fd = fd;
+        return;
+      }
+      close(fd);
+    }
+    struct timespec pause = {0, 20000000};
+    nanosleep(&pause, NULL);
+  }
+}
+
+static void slot_give(void) {
+  if (slot_fd < 0) return;
+  flock(slot_fd, LOCK_UN);
+  close(slot_fd);
+  slot_fd = -1;
+}
+
+// Without a folder or with a count of zero, runs start without slots
+void lkb_camp_slots(const char* dir, int count) {
+  snprintf(slot_dir, sizeof slot_dir, "%s", dir);
+  slot_count = dir[0] ? count : 0;
+  slot_take();
+}
+
 static void reap(int options) {
   int status;
-  pid_t pid = waitpid(-1, &status, options | WUNTRACED);
+  pid_t pid = waitpid(-1, &status, options);
   if (pid <= 0) return;
   alive--;
-  if (WIFSTOPPED(status)) {
-    if (parked_count < LKB_CAMP_MAX_PARKED) parked[parked_count++] = pid;
-    return;
-  }
   for (int i = 0; i < LKB_CAMP_MAX_PENDING; i++) {
     if (pending_pid[i] != pid) continue;
     char line[128];
@@ -68,9 +104,19 @@ static void reap(int options) {
 }
 
 // Returns 1 in the child, 0 in the parent and -1 when fork fails. The parent
-// first waits until fewer than max_alive children run.
+// first waits until fewer than max_alive children exist, and gives up its slot
+// while it waits.
 int lkb_camp_fork(int flip, int max_alive, const char* child_log) {
-  while (alive >= max_alive) reap(0);
+  if (alive >= max_alive) {
+    slot_give();
+    while (alive >= max_alive) reap(0);
+    slot_take();
+  }
+  while (alive > 0) {
+    int before = alive;
+    reap(WNOHANG);
+    if (alive == before) break;
+  }
   fflush(stdout);
   fflush(stderr);
   pid_t pid = fork();
@@ -78,14 +124,17 @@ int lkb_camp_fork(int flip, int max_alive, const char* child_log) {
   if (pid == 0) {
     in_child = 1;
     alive = 0;
-    parked_count = 0;
     memset(pending_pid, 0, sizeof pending_pid);
+    // Closing the inherited slot file leaves the parent's lock in place
+    if (slot_fd >= 0) close(slot_fd);
+    slot_fd = -1;
     int log_fd = open(child_log[0] ? child_log : "/dev/null", O_WRONLY | O_CREAT | O_TRUNC, 0644);
     if (log_fd >= 0) {
       dup2(log_fd, 1);
       dup2(log_fd, 2);
       close(log_fd);
     }
+    slot_take();
     return 1;
   }
   alive++;
@@ -98,23 +147,10 @@ int lkb_camp_fork(int flip, int max_alive, const char* child_log) {
   return 0;
 }
 
-// The parent has finished its own job, so the parked children run now, at
-// most max_alive at a time
-void lkb_camp_wait_all(int max_alive) {
-  while (alive > 0 || parked_count > 0) {
-    while (parked_count > 0 && alive < max_alive) {
-      kill(parked[--parked_count], SIGCONT);
-      alive++;
-    }
-    reap(0);
-  }
-}
-
-// A child whose run must go on to the end of the job stops here, so that it
-// does not hold a slot that the parent needs for the flips still to come
-void lkb_camp_park(void) {
-  fflush(stdout);
-  raise(SIGSTOP);
+// The parent has finished its own job and waits for its children without a slot
+void lkb_camp_wait_all(void) {
+  slot_give();
+  while (alive > 0) reap(0);
 }
 
 void lkb_camp_result(const char* text) { write_line(text); }

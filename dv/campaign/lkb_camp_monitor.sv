@@ -33,7 +33,7 @@ module lkb_camp_monitor (
   function automatic longint unsigned digest();
     longint unsigned h = state.memory_hash();
     for (int id = 0; id < state.NUM_VARS; id++)
-    if (state.var_kept(id)) h = state.mix(h, state.var_hash(id));
+    if (state.var_kept(id) && state.kept_now(id)) h = state.mix(h, state.var_hash(id));
     return h;
   endfunction
 
@@ -42,25 +42,44 @@ module lkb_camp_monitor (
     int fd = $fopen(path, "w");
     if (fd == 0) return;
     $fdisplay(fd, "memory %016x", state.memory_hash());
-    for (int id = 0; id < state.NUM_VARS; id++)
-      $fdisplay(
-          fd, "%0d %0d %016x %s", id, state.var_kept(id), state.var_hash(id), state.var_name(id)
-      );
+    for (int id = 0; id < state.NUM_VARS; id++) begin
+      bit kept = state.var_kept(id) && state.kept_now(id);
+      $fdisplay(fd, "%0d %0d %016x %s", id, kept, state.var_hash(id), state.var_name(id));
+    end
     $fclose(fd);
   endtask
 
   int dump_at = -1;
   string dump_dir = ".";
+  string trace_path = "";
+  int trace_fd;
+  bit trace_child;
   initial begin
     void'($value$plusargs("CAMP_DUMP_AT=%d", dump_at));
     void'($value$plusargs("CAMP_DUMP_DIR=%s", dump_dir));
+    void'($value$plusargs("CAMP_TRACE=%s", trace_path));
   end
+
+  // Commit and issue trace of one run, for finding how its schedule differs
+  task automatic trace(string text);
+    if (trace_path == "") return;
+    if (trace_fd == 0 || trace_child != lkb_camp_ctl::child) begin
+      string path = trace_path;
+      if (lkb_camp_ctl::child) path = $sformatf("%s.flip%0d", trace_path, lkb_camp_ctl::mine.flip);
+      trace_child = lkb_camp_ctl::child;
+      trace_fd = $fopen(path, "w");
+    end
+    $fdisplay(trace_fd, "%s", text);
+    $fflush(trace_fd);
+  endtask
 
   // A fault-free run records the digest at every commit, and the parent of
   // the forked runs checks that it repeats them
   task automatic on_commit(longint unsigned cycle);
     int index = lkb_camp_ctl::commits++;
     longint unsigned value = digest();
+    int golden;
+    longint shift;
     if (index == dump_at)
       dump($sformatf(
            "%s/%s_%0d.txt",
@@ -70,47 +89,58 @@ module lkb_camp_monitor (
            ) : "golden",
            index
            ));
+    trace($sformatf(
+          "commit %0d %0d chain %0d %016x", index, cycle, lkb_tb_top.dut.commit_chain, value));
     if (lkb_camp_ctl::mode == CAMP_GOLDEN) begin
       lkb_camp_ctl::commit_cycle.push_back(cycle);
       lkb_camp_ctl::commit_digest.push_back(value);
       return;
     end
-    if (index >= lkb_camp_ctl::commit_digest.size()) return;
     if (!lkb_camp_ctl::child) begin
-      if (value != lkb_camp_ctl::commit_digest[index] || cycle != lkb_camp_ctl::commit_cycle[index])
+      if (index >= lkb_camp_ctl::commit_digest.size() ||
+          value != lkb_camp_ctl::commit_digest[index] || cycle != lkb_camp_ctl::commit_cycle[index])
         lkb_camp_ctl::mismatches++;
       return;
     end
+    if (cycle <= lkb_camp_ctl::mine.cycle) return;
 
-    // A child has converged when its state at two successive commits is that
-    // of the fault-free run at the same commits, whatever the time, and every
-    // operation issued before the flip had committed at the first of them.
-    // The second commit is that of the operation in flight beside the first.
-    if (cycle <= lkb_camp_ctl::mine.cycle || lkb_camp_ctl::converged) return;
-    lkb_camp_ctl::commits_since_flip++;
-    if (lkb_camp_ctl::commits_since_flip == lkb_camp_ctl::park_after) park();
-    if (value != lkb_camp_ctl::commit_digest[index] || index + 1 < lkb_camp_ctl::issued_at_flip) begin
-      lkb_camp_ctl::matched = 0;
+    // The digest holds lkb_seq's count of committed operations, so it names the
+    // fault-free commit it equals. A commit pulse that a rollback takes back
+    // leaves our own count one ahead, which is why we look the digest up.
+    golden = lkb_camp_ctl::golden_index.exists(value) ? lkb_camp_ctl::golden_index[value] : -1;
+    shift  = golden < 0 ? 0 : longint'(cycle) - longint'(lkb_camp_ctl::commit_cycle[golden]);
+
+    // A run carried on after converging must repeat every later fault-free
+    // commit, with the same shift in time
+    if (lkb_camp_ctl::converged) begin
+      lkb_camp_ctl::follow++;
+      if (golden != lkb_camp_ctl::follow || shift != lkb_camp_ctl::shift) begin
+        if (lkb_camp_ctl::diverged_at < 0) lkb_camp_ctl::diverged_at = index;
+        lkb_camp_ctl::follow = golden;
+      end
       return;
     end
-    if (!lkb_camp_ctl::matched) begin
-      lkb_camp_ctl::matched = 1;
+
+    // Converged: two successive commits equal two successive fault-free ones,
+    // with the same shift, and every operation issued before the flip had
+    // committed at the first of them. The second commit is that of the
+    // operation in flight beside the first.
+    if (golden < 0 || golden + 1 < lkb_camp_ctl::issued_at_flip) begin
+      lkb_camp_ctl::matched_at = -1;
+      return;
+    end
+    if (lkb_camp_ctl::matched_at < 0 || golden != lkb_camp_ctl::matched_at + 1 ||
+        shift != lkb_camp_ctl::shift) begin
+      lkb_camp_ctl::matched_at = golden;
+      lkb_camp_ctl::shift = shift;
       return;
     end
     lkb_camp_ctl::converged = 1;
-    lkb_camp_ctl::converged_at = index;
-    lkb_camp_ctl::shift = cycle - lkb_camp_ctl::commit_cycle[index];
-    if (lkb_camp_ctl::mine.flip % lkb_camp_ctl::confirm_every != 0)
+    lkb_camp_ctl::converged_at = golden;
+    lkb_camp_ctl::follow = golden;
+    if (!lkb_camp_ctl::mine.confirm)
       lkb_camp_child_exit(lkb_camp_ctl::result(
                           lkb_camp_ctl::alarms != 0 ? "recovered" : "no_effect", "-"));
-    park();
-  endtask
-
-  // A run that goes on to the end of the job waits until the parent's own job is done
-  task automatic park();
-    if (lkb_camp_ctl::parked) return;
-    lkb_camp_ctl::parked = 1;
-    lkb_camp_park();
   endtask
 
   task automatic start_flips(longint unsigned cycle);
@@ -167,7 +197,16 @@ module lkb_camp_monitor (
           lkb_camp_child_exit(lkb_camp_ctl::result("hang", "-"));
       end
       retry_seen = op_retry;
-      if (op_issue && lkb_camp_ctl::job_running) lkb_camp_ctl::issues++;
+      if (op_issue && lkb_camp_ctl::job_running) begin
+        lkb_camp_ctl::issues++;
+        trace($sformatf(
+              "issue %0d chain %0d code %0d",
+              cycle,
+              lkb_tb_top.dut.op_desc[`LKB_OP_CHAIN],
+              lkb_tb_top.dut.op_desc[`LKB_OP_CODE]
+              ));
+      end
+      if (op_retry) trace($sformatf("retry %0d one %0d", cycle, lkb_tb_top.dut.retry_one));
       if (op_commit && lkb_camp_ctl::job_running) on_commit(cycle);
       if (cpl_valid && lkb_camp_ctl::job_running) begin
         lkb_camp_ctl::job_running = 0;

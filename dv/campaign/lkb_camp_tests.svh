@@ -6,8 +6,11 @@ import "DPI-C" function int lkb_camp_fork(
   input int max_alive,
   input string child_log
 );
-import "DPI-C" function void lkb_camp_wait_all(input int max_alive);
-import "DPI-C" function void lkb_camp_park();
+import "DPI-C" function void lkb_camp_wait_all();
+import "DPI-C" function void lkb_camp_slots(
+  input string dir,
+  input int count
+);
 import "DPI-C" function void lkb_camp_result(input string text);
 import "DPI-C" function void lkb_camp_child_exit(input string text);
 
@@ -23,6 +26,7 @@ typedef struct {
   int var_id;
   int position;
   longint unsigned cycle;
+  bit confirm;
 } lkb_camp_flip;
 
 // Shared with the bound monitor
@@ -31,14 +35,13 @@ class lkb_camp_ctl;
   static string golden_path;
   static int max_alive = 5;
   static string child_log_dir;
-  static int confirm_every = 25;
-  static int park_after = 20;
 
   // Fault-free run: commit times and digests of the job
   static longint unsigned job_start;
   static longint unsigned job_end;
   static longint unsigned commit_cycle[$];
   static longint unsigned commit_digest[$];
+  static int golden_index[longint unsigned];
   static bit job_running;
   static int commits;
   static int issues;
@@ -55,12 +58,12 @@ class lkb_camp_ctl;
   static int aborts;
   static bit [`LKB_ALARM_W-1:0] last_alarm;
   static int issued_at_flip;
-  static bit matched;
+  static int matched_at = -1;
   static bit converged;
-  static bit parked;
-  static int commits_since_flip;
   static int converged_at = -1;
-  static longint unsigned shift;
+  static int follow;
+  static int diverged_at = -1;
+  static longint shift;
   static longint unsigned hang_limit;
 
   static function string alarm_text();
@@ -77,11 +80,13 @@ class lkb_camp_ctl;
   // One line per run, parsed by dv/campaign/campaign.py
   static function string result(string outcome, string status);
     return $sformatf(
-        "result %0d %s converged_at=%0d shift=%0d alarms=%0d retries=%0d aborts=%0d status=%s last_alarm=%s",
+        "result %0d %s converged_at=%0d shift=%0d confirm=%0d diverged_at=%0d alarms=%0d retries=%0d aborts=%0d status=%s last_alarm=%s",
         mine.flip,
         outcome,
         converged_at,
-        shift,
+        converged ? shift : 0,
+        mine.confirm,
+        diverged_at,
         alarms,
         retries,
         aborts,
@@ -104,6 +109,8 @@ class lkb_camp_ctl;
       if ($sscanf(line, "job %d %d", job_start, job_end) == 2) continue;
       if ($sscanf(line, "commit %d %d %h", index, cycle, digest) == 3) begin
         lkb_report::check(index == commit_cycle.size(), {"golden file out of order: ", line});
+        lkb_report::check(!golden_index.exists(digest), {"golden digest repeats: ", line});
+        golden_index[digest] = index;
         commit_cycle.push_back(cycle);
         commit_digest.push_back(digest);
       end
@@ -122,10 +129,22 @@ class lkb_camp_ctl;
         line, fd
     ) > 0) begin
       lkb_camp_flip entry;
+      string group;
+      string name;
+      int confirm;
       if ($sscanf(
-              line, "flip %d %d %d %d", entry.flip, entry.var_id, entry.position, entry.cycle
-          ) != 4)
+              line,
+              "flip %d %d %d %d %s %s %d",
+              entry.flip,
+              entry.var_id,
+              entry.position,
+              entry.cycle,
+              group,
+              name,
+              confirm
+          ) != 7)
         continue;
+      entry.confirm = confirm != 0;
       if (plan.size() != 0)
         lkb_report::check(entry.cycle >= plan[$].cycle, {"plan not sorted by cycle: ", line});
       plan.push_back(entry);
@@ -177,7 +196,8 @@ class lkb_camp_tests extends lkb_perf_tests;
     else if (status != `LKB_STAT_OK && !readable && zero) outcome = "fault";
     else if (readable) outcome = "wrong_release";
     else outcome = "unclassified";
-    if (lkb_camp_ctl::converged && outcome != "recovered" && outcome != "no_effect")
+    if (lkb_camp_ctl::converged &&
+        ((outcome != "recovered" && outcome != "no_effect") || lkb_camp_ctl::diverged_at >= 0))
       outcome = "disagree";
     lkb_camp_child_exit(lkb_camp_ctl::result(outcome, $sformatf("%02x", status)));
   endtask
@@ -185,6 +205,8 @@ class lkb_camp_tests extends lkb_perf_tests;
   task test_campaign();
     string key_name = "2048_a";
     string path;
+    string slot_dir = "";
+    int slots = 0;
     int blind_bits = 64;
     lkb_key signer;
     lkb_job signing;
@@ -193,8 +215,8 @@ class lkb_camp_tests extends lkb_perf_tests;
     void'($value$plusargs("CAMP_KEY=%s", key_name));
     void'($value$plusargs("CAMP_BLIND=%d", blind_bits));
     void'($value$plusargs("CAMP_MAX=%d", lkb_camp_ctl::max_alive));
-    void'($value$plusargs("CAMP_CONFIRM=%d", lkb_camp_ctl::confirm_every));
-    void'($value$plusargs("CAMP_PARK=%d", lkb_camp_ctl::park_after));
+    void'($value$plusargs("CAMP_SLOTS=%s", slot_dir));
+    void'($value$plusargs("CAMP_PARALLEL=%d", slots));
     void'($value$plusargs("CAMP_CHILD_LOGS=%s", lkb_camp_ctl::child_log_dir));
     if (!$value$plusargs("CAMP_GOLDEN=%s", lkb_camp_ctl::golden_path)) begin
       lkb_report::check(0, "campaign: +CAMP_GOLDEN is required");
@@ -210,6 +232,7 @@ class lkb_camp_tests extends lkb_perf_tests;
       lkb_camp_ctl::mode = CAMP_FORK;
     end else lkb_camp_ctl::mode = CAMP_GOLDEN;
 
+    lkb_camp_slots(slot_dir, slots);
     env.start();
     env.probe_percent = 0;
     signer = key(key_name);
@@ -221,7 +244,7 @@ class lkb_camp_tests extends lkb_perf_tests;
              ("%0d planned flips", lkb_camp_ctl::plan.size()) : "fault-free run");
     run_job(signing, head0, head1);
 
-    // Only a child that neither converged nor hung gets here
+    // A child gets here when it did not converge, or converged and is carried to the end
     if (lkb_camp_ctl::child) classify(signing, head0);
 
     env.board.shape_cycles.delete();
@@ -233,7 +256,7 @@ class lkb_camp_tests extends lkb_perf_tests;
              lkb_camp_ctl::commits);
     if (lkb_camp_ctl::mode == CAMP_GOLDEN) write_golden(lkb_camp_ctl::golden_path);
     else begin
-      lkb_camp_wait_all(lkb_camp_ctl::max_alive + 1);
+      lkb_camp_wait_all();
       lkb_report::check(lkb_camp_ctl::next_flip == lkb_camp_ctl::plan.size(), $sformatf(
                         "campaign: %0d of %0d planned flips were started",
                         lkb_camp_ctl::next_flip,
