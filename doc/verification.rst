@@ -191,15 +191,41 @@ records a digest of the design state at every commit. The digest covers
 every SRAM row, lkb_seq except its cycle counters, lkb_opmem except its ECC
 counters, lkb_fmgr except the error log, the alarm and retry bookkeeping and
 the abort counter, and the slot tags, context residues, phase bits and
-retirement state. A flipped run counts as finished correctly when its digest
-equals the fault-free one at two successive commits, whatever the shift in
-time, after every operation in flight at the flip has committed. The shift
-is the cost of the retry. A run that does not converge within 20 commits
-waits until the fault-free job has ended and then runs to the end of its own
-job, where the scoreboard classifies it: correct result, FAULT or VERIFY with
-the output slot closed, wrong release, or hang (no completion within 1.5
-times the fault-free length). Every 45th converged run is also carried to the
-end to check the shortcut.
+retirement state. Two groups of registers count only while they can be read.
+lkb_fmgr reads the dropped chain, end flag and wait count of a chain flush in
+``ST_CHAIN`` alone and sets them when it enters that state, and the exponent
+reader of lkb_seq reads its kind, row, issue count and return pipeline only
+while it is busy, and its next start writes them all.
+
+A flipped run has converged when its digests at two successive commits equal
+the fault-free digests at two successive commits, with the same shift in
+time, and every operation issued before the flip had committed at the first
+of them. The second commit is that of the operation that was in flight
+beside the first. The digest holds lkb_seq's count of committed operations,
+so it names the fault-free commit it equals, and the monitor looks it up
+among all fault-free digests instead of counting commits itself. This
+matters after a rollback, where a commit pulse that the rollback takes back
+would leave the monitor's own count one ahead for the rest of the job, so
+those runs used to run to the end (a retry of one chain, for example, never
+matched again). The shift is the cost of the retry. The phase bits stay in
+the digest, so a run shifted by an odd number of cycles does not converge,
+and it runs to the end.
+
+A run that does not converge runs to the end of its job, where the
+scoreboard classifies it: correct result, FAULT or VERIFY with the output
+slot closed, wrong release, or hang (no completion within 1.5 times the
+fault-free length). The plan also marks 3% of the flips, drawn with a seed of
+their own, to be carried on after they converge. Such a run must then match
+every later fault-free commit in order, with the same shift, and end
+correctly, or it counts as a disagreement and the campaign fails.
+
+Every job runs at once. ``CAMP_PARALLEL`` simulations run at a time over all
+of them, each holding an flock on one of as many slot files, and a parent
+gives its slot up while it waits for a child to end. Each job keeps at most
+``CAMP_MAX`` children, running or waiting for a slot. A model of the full
+build takes about 22 MB, so memory does not limit the count. ``CAMP_ONLY``
+names a file of flip numbers, and the run then keeps those flips of the plan
+alone, for example the flips that a stopped run left unclassified.
 
 The last run, on the current RTL, was stopped before every run had finished
 (known issues). At the stop, 1,802 of the 2,000 runs were classified:

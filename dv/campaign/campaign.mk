@@ -53,7 +53,8 @@ $(BUILD)/campaign-%/Vlkb_tb_top: $(BUILD)/campaign-%/lkb_camp_state.sv $(CAMP_DE
 # every job and the summary. With CAMP_RESUME set, the fault-free runs of the
 # last run are kept, which is safe because the parent of the forked runs
 # checks every commit digest of its job against them. CAMP_ONLY names a file
-# of flip numbers, and the plan keeps those flips alone.
+# of flip numbers, and the plan keeps those flips alone. CAMP_ARGS goes to the
+# forked runs (+CAMP_SKEW=1 must make every carried run disagree).
 define camp_run
 	@dir=$(BUILD)/campaign-$(1); run=$$dir/run; jobs="$(CAMP_JOBS_$(1))"; count=$$(echo $$jobs | wc -w); \
 	failed=0; begin=$$(date +%s); slots="+CAMP_SLOTS=$$run/slots +CAMP_PARALLEL=$(CAMP_PARALLEL_$(1))"; \
@@ -89,7 +90,7 @@ define camp_run
 	  key=$${job%%:*}; seed=$${job##*:}; \
 	  $$dir/Vlkb_tb_top +TEST=campaign +SEED=$$seed +CAMP_KEY=$$key +WATCHDOG=$(CAMP_WATCHDOG_$(1)) \
 	    +TARGET=$(2) +CAMP_GOLDEN=$$run/golden$$index.txt +CAMP_PLAN=$$run/plan$$index.txt \
-	    +CAMP_RESULTS=$$run/results$$index.txt +CAMP_MAX=$(CAMP_MAX_$(1)) $$slots $(TOP_RUN_FLAGS) \
+	    +CAMP_RESULTS=$$run/results$$index.txt +CAMP_MAX=$(CAMP_MAX_$(1)) $$slots $(CAMP_ARGS) $(TOP_RUN_FLAGS) \
 	    > $$run/fork$$index.log 2>&1 & pids="$$pids $$!"; \
 	  index=$$((index + 1)); \
 	done; \

@@ -137,7 +137,7 @@ module lkb_camp_monitor (
     end
     lkb_camp_ctl::converged = 1;
     lkb_camp_ctl::converged_at = golden;
-    lkb_camp_ctl::follow = golden;
+    lkb_camp_ctl::follow = golden - lkb_camp_ctl::skew;
     if (!lkb_camp_ctl::mine.confirm)
       lkb_camp_child_exit(lkb_camp_ctl::result(
                           lkb_camp_ctl::alarms != 0 ? "recovered" : "no_effect", "-"));

@@ -36,6 +36,10 @@ class lkb_camp_ctl;
   static int max_alive = 5;
   static string child_log_dir;
 
+  // Off by this many commits after converging, so that a test of the carried
+  // runs can show that they report a departure
+  static int skew;
+
   // Fault-free run: commit times and digests of the job
   static longint unsigned job_start;
   static longint unsigned job_end;
@@ -218,6 +222,7 @@ class lkb_camp_tests extends lkb_perf_tests;
     void'($value$plusargs("CAMP_SLOTS=%s", slot_dir));
     void'($value$plusargs("CAMP_PARALLEL=%d", slots));
     void'($value$plusargs("CAMP_CHILD_LOGS=%s", lkb_camp_ctl::child_log_dir));
+    void'($value$plusargs("CAMP_SKEW=%d", lkb_camp_ctl::skew));
     if (!$value$plusargs("CAMP_GOLDEN=%s", lkb_camp_ctl::golden_path)) begin
       lkb_report::check(0, "campaign: +CAMP_GOLDEN is required");
       return;
