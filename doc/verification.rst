@@ -214,18 +214,21 @@ and it runs to the end.
 A run that does not converge runs to the end of its job, where the
 scoreboard classifies it: correct result, FAULT or VERIFY with the output
 slot closed, wrong release, or hang (no completion within 1.5 times the
-fault-free length). The plan also marks 3% of the flips, drawn with a seed of
-their own, to be carried on after they converge. Such a run must then match
-every later fault-free commit in order, with the same shift, and end
-correctly, or it counts as a disagreement and the campaign fails.
+fault-free length). The plan also marks 2.5% of the flips, drawn with a
+seed of their own, to be carried on after they converge. Such a run must then
+match every later fault-free commit in order, with the same shift, and end
+correctly, or it counts as a disagreement and the campaign fails. With
+``CAMP_ARGS=+CAMP_SKEW=1`` every carried run counts its commits one off after
+converging, and the sample then fails with every carried run reported as a
+disagreement, which shows that the check can fail.
 
 Every job runs at once. ``CAMP_PARALLEL`` simulations run at a time over all
 of them, each holding an flock on one of as many slot files, and a parent
 gives its slot up while it waits for a child to end. Each job keeps at most
-``CAMP_MAX`` children, running or waiting for a slot. A model of the full
-build takes about 22 MB, so memory does not limit the count. ``CAMP_ONLY``
-names a file of flip numbers, and the run then keeps those flips of the plan
-alone, for example the flips that a stopped run left unclassified.
+``CAMP_MAX`` children, running or waiting for a slot, because a waiting child
+holds its own snapshot. ``CAMP_ONLY`` names a file of flip numbers, and the
+run then keeps those flips of the plan alone, for example the flips that a
+stopped run left unclassified.
 
 The last run, on the current RTL, was stopped before every run had finished
 (known issues). At the stop, 1,802 of the 2,000 runs were classified:

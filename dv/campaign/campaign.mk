@@ -9,14 +9,16 @@ CAMP_MACRO_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
 # Full campaign: two RSA-2048 keys, each with two blinded exponents and
 # messages (key:seed), 500 flips per group spread evenly over the jobs. Every
 # job runs at once. CAMP_PARALLEL simulations run at a time over all of them,
-# each job keeps at most CAMP_MAX forked runs (running or waiting for their
-# turn), and CAMP_CONFIRM percent of the flips are carried to the end of the
-# job after they converge.
+# and CAMP_CONFIRM percent of the flips are carried to the end of the job after
+# they converge. Each job keeps at most CAMP_MAX forked runs, running or waiting
+# for a slot, because every one holds its own snapshot (up to about 22 MB at
+# full size). It must stay above the number of runs of one job that go on to
+# the end at the same time, or the job waits for them.
 CAMP_JOBS_full := 2048_a:1 2048_a:2 2048_b:1 2048_b:2
 CAMP_PER_GROUP_full := 500
 CAMP_PARALLEL_full := 6
-CAMP_MAX_full := 16
-CAMP_CONFIRM_full := 3
+CAMP_MAX_full := 24
+CAMP_CONFIRM_full := 2.5
 CAMP_WATCHDOG_full := 20000000
 # The CI sample: one 512-bit job of the reduced build, 10 flips per group
 CAMP_JOBS_reduced := 0512_a:1
@@ -25,6 +27,8 @@ CAMP_PARALLEL_reduced := 4
 CAMP_MAX_reduced := 8
 CAMP_CONFIRM_reduced := 10
 CAMP_WATCHDOG_reduced := 4000000
+
+CAMP_RUN ?= run
 
 # Retry limit of RSA-2048: one 1,024-bit multiplication (126 cycles) plus 100.
 # The sample prints its retry costs without a limit.
@@ -53,33 +57,36 @@ $(BUILD)/campaign-%/Vlkb_tb_top: $(BUILD)/campaign-%/lkb_camp_state.sv $(CAMP_DE
 # every job and the summary. With CAMP_RESUME set, the fault-free runs of the
 # last run are kept, which is safe because the parent of the forked runs
 # checks every commit digest of its job against them. CAMP_ONLY names a file
-# of flip numbers, and the plan keeps those flips alone. CAMP_ARGS goes to the
+# of flip numbers, and the plan keeps those flips alone. Runs of one build
+# share the fault-free runs and the slots, and each has its own folder
+# (CAMP_RUN), so two parts of a campaign can run side by side. CAMP_ARGS goes to the
 # forked runs (+CAMP_SKEW=1 must make every carried run disagree).
 define camp_run
-	@dir=$(BUILD)/campaign-$(1); run=$$dir/run; jobs="$(CAMP_JOBS_$(1))"; count=$$(echo $$jobs | wc -w); \
-	failed=0; begin=$$(date +%s); slots="+CAMP_SLOTS=$$run/slots +CAMP_PARALLEL=$(CAMP_PARALLEL_$(1))"; \
-	if [ -n "$(CAMP_RESUME)" ] && [ -f $$run/golden$$((count - 1)).txt ]; then \
+	@dir=$(BUILD)/campaign-$(1); run=$$dir/$(CAMP_RUN); jobs="$(CAMP_JOBS_$(1))"; count=$$(echo $$jobs | wc -w); \
+	failed=0; begin=$$(date +%s); slots="+CAMP_SLOTS=$$dir/slots +CAMP_PARALLEL=$(CAMP_PARALLEL_$(1))"; \
+	mkdir -p $$dir/slots; \
+	if [ -n "$(CAMP_RESUME)" ] && [ -f $$dir/golden$$((count - 1)).txt ]; then \
 	  echo "$(2): fault-free runs kept from the last run"; \
 	else \
-	  rm -rf $$run; mkdir -p $$run/slots; index=0; pids=""; \
+	  rm -f $$dir/golden*; index=0; pids=""; \
 	  for job in $$jobs; do \
 	    key=$${job%%:*}; seed=$${job##*:}; \
 	    $$dir/Vlkb_tb_top +TEST=campaign +SEED=$$seed +CAMP_KEY=$$key +WATCHDOG=$(CAMP_WATCHDOG_$(1)) \
-	      +TARGET=$(2) +CAMP_GOLDEN=$$run/golden$$index.txt $$slots $(TOP_RUN_FLAGS) \
-	      > $$run/golden$$index.log 2>&1 & pids="$$pids $$!"; \
+	      +TARGET=$(2) +CAMP_GOLDEN=$$dir/golden$$index.txt $$slots $(TOP_RUN_FLAGS) \
+	      > $$dir/golden$$index.log 2>&1 & pids="$$pids $$!"; \
 	    index=$$((index + 1)); \
 	  done; \
 	  for pid in $$pids; do wait $$pid || failed=1; done; \
 	fi; \
-	for log in $$run/golden*.log; do \
+	for log in $$dir/golden*.log; do \
 	  echo "$(2) fault-free run $$log: $$(tail -n 1 $$log)"; grep -h '^measured\|^FAIL' $$log; \
 	  tail -n 1 $$log | grep -Eq '^[0-9]+ passed, 0 failed$$' || failed=1; \
 	done; \
 	if [ $$failed -ne 0 ]; then echo "$(2): a fault-free run failed"; exit 1; fi; \
-	rm -f $$run/plan*.txt $$run/results*.txt $$run/fork*.log; mkdir -p $$run/slots; \
+	rm -rf $$run; mkdir -p $$run; \
 	goldens=""; plans=""; results=""; \
 	for index in $$(seq 0 $$((count - 1))); do \
-	  goldens="$$goldens $$run/golden$$index.txt"; plans="$$plans $$run/plan$$index.txt"; \
+	  goldens="$$goldens $$dir/golden$$index.txt"; plans="$$plans $$run/plan$$index.txt"; \
 	  results="$$results $$run/results$$index.txt"; \
 	done; \
 	$(CAMP_PY) plan --targets $$dir/targets.txt --golden $$goldens --plans $$plans \
@@ -89,7 +96,7 @@ define camp_run
 	for job in $$jobs; do \
 	  key=$${job%%:*}; seed=$${job##*:}; \
 	  $$dir/Vlkb_tb_top +TEST=campaign +SEED=$$seed +CAMP_KEY=$$key +WATCHDOG=$(CAMP_WATCHDOG_$(1)) \
-	    +TARGET=$(2) +CAMP_GOLDEN=$$run/golden$$index.txt +CAMP_PLAN=$$run/plan$$index.txt \
+	    +TARGET=$(2) +CAMP_GOLDEN=$$dir/golden$$index.txt +CAMP_PLAN=$$run/plan$$index.txt \
 	    +CAMP_RESULTS=$$run/results$$index.txt +CAMP_MAX=$(CAMP_MAX_$(1)) $$slots $(CAMP_ARGS) $(TOP_RUN_FLAGS) \
 	    > $$run/fork$$index.log 2>&1 & pids="$$pids $$!"; \
 	  index=$$((index + 1)); \

@@ -48,26 +48,28 @@ int lkb_camp_open(const char* path) {
 
 // Every attempt opens the slot file again, because an flock belongs to the open
 // file and a forked child shares its parent's
+static int slot_try(void) {
+  for (int i = 0; i < slot_count; i++) {
+    char path[600];
+    snprintf(path, sizeof path, "%s/slot%d", slot_dir, i);
+    int fd = open(path, O_RDWR | O_CREAT, 0644);
+    if (fd < 0) {
+      perror("lkb_camp: slot file");
+      exit(2);
+    }
+    if (flock(fd, LOCK_EX | LOCK_NB) == 0) {
+      slot_fd = fd;
+      return 1;
+    }
+    close(fd);
+  }
+  return 0;
+}
+
 static void slot_take(void) {
   if (slot_count <= 0 || slot_fd >= 0) return;
-  for (;;) {
-    for (int i = 0; i < slot_count; i++) {
-      char path[600];
-      snprintf(path, sizeof path, "%s/slot%d", slot_dir, i);
-      int fd = open(path, O_RDWR | O_CREAT, 0644);
-      if (fd < 0) {
-        perror("lkb_camp: slot file");
-        exit(2);
-      }
-      if (flock(fd, LOCK_EX | LOCK_NB) == 0) {
-        slot_fd = fd;
-        return;
-      }
-      close(fd);
-    }
-    struct timespec pause = {0, 20000000};
-    nanosleep(&pause, NULL);
-  }
+  struct timespec pause = {0, 20000000};
+  while (!slot_try()) nanosleep(&pause, NULL);
 }
 
 static void slot_give(void) {
@@ -75,6 +77,16 @@ static void slot_give(void) {
   flock(slot_fd, LOCK_UN);
   close(slot_fd);
   slot_fd = -1;
+}
+
+// A long run steps back now and then, so that short runs waiting for a slot
+// go first. It sleeps longer than a waiting run polls before it asks again.
+void lkb_camp_yield(void) {
+  if (slot_count <= 0 || slot_fd < 0) return;
+  slot_give();
+  struct timespec pause = {0, 60000000};
+  do nanosleep(&pause, NULL);
+  while (!slot_try());
 }
 
 // Without a folder or with a count of zero, runs start without slots

@@ -103,6 +103,7 @@ module lkb_camp_monitor (
       return;
     end
     if (cycle <= lkb_camp_ctl::mine.cycle) return;
+    if (++lkb_camp_ctl::since_flip % 100 == 0) lkb_camp_yield();
 
     // The digest holds lkb_seq's count of committed operations, so it names the
     // fault-free commit it equals. A commit pulse that a rollback takes back

@@ -7,6 +7,7 @@ import "DPI-C" function int lkb_camp_fork(
   input string child_log
 );
 import "DPI-C" function void lkb_camp_wait_all();
+import "DPI-C" function void lkb_camp_yield();
 import "DPI-C" function void lkb_camp_slots(
   input string dir,
   input int count
@@ -62,6 +63,7 @@ class lkb_camp_ctl;
   static int aborts;
   static bit [`LKB_ALARM_W-1:0] last_alarm;
   static int issued_at_flip;
+  static int since_flip;
   static int matched_at = -1;
   static bit converged;
   static int converged_at = -1;
