@@ -224,11 +224,16 @@ disagreement, which shows that the check can fail.
 
 Every job runs at once. ``CAMP_PARALLEL`` simulations run at a time over all
 of them, each holding an flock on one of as many slot files, and a parent
-gives its slot up while it waits for a child to end. Each job keeps at most
-``CAMP_MAX`` children, running or waiting for a slot, because a waiting child
-holds its own snapshot. ``CAMP_ONLY`` names a file of flip numbers, and the
-run then keeps those flips of the plan alone, for example the flips that a
-stopped run left unclassified.
+gives its slot up while it waits for a child to end. A child gives its slot
+up every 100 commits after its flip and asks again after a pause longer than
+the polling interval of the runs that wait, so that short runs go ahead of
+the long ones and a stopped campaign has classified as many flips as it
+could. Each job keeps at most ``CAMP_MAX`` children, running or waiting for
+a slot, because a waiting child holds its own snapshot. ``CAMP_ONLY`` names a
+file of flip numbers, and the run then keeps those flips of the plan alone,
+for example the flips that a stopped run left unclassified. ``CAMP_RUN``
+names the run's folder, so that two parts of one campaign can run side by
+side on the same fault-free runs and slots.
 
 The last run, on the current RTL, was stopped before every run had finished
 (known issues). At the stop, 1,802 of the 2,000 runs were classified:
