@@ -103,7 +103,7 @@ define camp_run
 	done; \
 	for pid in $$pids; do wait $$pid; done; \
 	for index in $$(seq 0 $$((count - 1))); do \
-	  log=$$run/fork$$index.log; echo "$(2) forked runs of job $$index: $$(tail -n 1 $$log)"; \
+	  log=$$run/fork$$index.log; echo "$(2) forked runs of job $$index: $$(tail -n 1 $$log)"; grep -h '^measured' $$log; \
 	  tail -n 1 $$log | grep -Eq '^[0-9]+ passed, 0 failed$$' || { grep -h '^FAIL' $$log | head -n 20; failed=1; }; \
 	done; \
 	$(CAMP_PY) summary --name $(2) --plans $$plans --results $$results --targets $$dir/targets.txt \

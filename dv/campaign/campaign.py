@@ -144,6 +144,7 @@ def summary(args):
     confirmed = 0
     converged = 0
     diverged = []
+    cpu = []
     for number in sorted(flips):
         flip = flips[number]
         result = results.get(number)
@@ -158,6 +159,8 @@ def summary(args):
             failed.append(f"flip {number}: unknown outcome {outcome}")
             outcome = "unclassified"
         table[flip["group"]][outcome] += 1
+        if "cpu" in result:
+            cpu.append((float(result["cpu"]), number))
         alarms = int(result.get("alarms", "0"))
         table[flip["group"]]["hit"] += 1
         if alarms:
@@ -215,6 +218,10 @@ def summary(args):
         bound = f"; limit {limit} cycles, {over} runs over it" if limit else ""
         print(f"  retry cost per retry: median {statistics.median(costs):.0f}, max {costs[-1]:.0f} cycles"
               f" over {len(costs)} recovered runs{bound}")
+    if cpu:
+        longest, number = max(cpu)
+        print(f"  processor time of the forked runs: {sum(time for time, _ in cpu):.0f} s in all,"
+              f" longest {longest:.0f} s (flip {number})")
     print()
     print("  Runs that did not recover:")
     if not not_recovered:

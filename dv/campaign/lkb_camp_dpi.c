@@ -7,6 +7,7 @@
 #include <stdlib.h>
 #include <string.h>
 #include <sys/file.h>
+#include <sys/resource.h>
 #include <sys/types.h>
 #include <sys/wait.h>
 #include <time.h>
@@ -166,6 +167,14 @@ void lkb_camp_wait_all(void) {
 }
 
 void lkb_camp_result(const char* text) { write_line(text); }
+
+// Processor time of this process alone, in seconds
+double lkb_camp_cpu(void) {
+  struct rusage usage;
+  getrusage(RUSAGE_SELF, &usage);
+  return usage.ru_utime.tv_sec + usage.ru_stime.tv_sec +
+         1e-6 * (usage.ru_utime.tv_usec + usage.ru_stime.tv_usec);
+}
 
 // A child ends here, so that no final block of the testbench runs in it
 void lkb_camp_child_exit(const char* text) {

@@ -163,6 +163,7 @@ module lkb_camp_monitor (
       lkb_camp_ctl::plan.delete();
       lkb_camp_ctl::next_flip = 0;
       lkb_camp_ctl::issued_at_flip = lkb_camp_ctl::issues;
+      lkb_camp_ctl::fork_cpu = lkb_camp_cpu();
       lkb_camp_ctl::hang_limit = lkb_camp_ctl::job_end + (lkb_camp_ctl::job_end - lkb_camp_ctl::job_start) / 2;
       // The bound checkers state fault-free invariants, which a flip may break
       // on its way to an alarm, so a run is judged by its outcome alone

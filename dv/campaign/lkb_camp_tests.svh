@@ -8,6 +8,7 @@ import "DPI-C" function int lkb_camp_fork(
 );
 import "DPI-C" function void lkb_camp_wait_all();
 import "DPI-C" function void lkb_camp_yield();
+import "DPI-C" function real lkb_camp_cpu();
 import "DPI-C" function void lkb_camp_slots(
   input string dir,
   input int count
@@ -64,6 +65,7 @@ class lkb_camp_ctl;
   static bit [`LKB_ALARM_W-1:0] last_alarm;
   static int issued_at_flip;
   static int since_flip;
+  static real fork_cpu;
   static int matched_at = -1;
   static bit converged;
   static int converged_at = -1;
@@ -86,7 +88,7 @@ class lkb_camp_ctl;
   // One line per run, parsed by dv/campaign/campaign.py
   static function string result(string outcome, string status);
     return $sformatf(
-        "result %0d %s converged_at=%0d shift=%0d confirm=%0d diverged_at=%0d alarms=%0d retries=%0d aborts=%0d status=%s last_alarm=%s",
+        "result %0d %s converged_at=%0d shift=%0d confirm=%0d diverged_at=%0d alarms=%0d retries=%0d aborts=%0d status=%s last_alarm=%s cpu=%0.1f",
         mine.flip,
         outcome,
         converged_at,
@@ -97,7 +99,8 @@ class lkb_camp_ctl;
         retries,
         aborts,
         status,
-        alarm_text()
+        alarm_text(),
+        lkb_camp_cpu() - fork_cpu
     );
   endfunction
 
@@ -259,8 +262,8 @@ class lkb_camp_tests extends lkb_perf_tests;
     env.read_output(int'(signing.io_slot), lkb_env::output_words(signing.nbits), "campaign job");
     lkb_report::check(signing.status == `LKB_STAT_OK,
                       "campaign: the fault-free job did not end OK");
-    $display("measured %s campaign job: %0d cycles, %0d commits", lkb_report::target_name, head1,
-             lkb_camp_ctl::commits);
+    $display("measured %s campaign job: %0d cycles, %0d commits, %0.1f s of processor time",
+             lkb_report::target_name, head1, lkb_camp_ctl::commits, lkb_camp_cpu());
     if (lkb_camp_ctl::mode == CAMP_GOLDEN) write_golden(lkb_camp_ctl::golden_path);
     else begin
       lkb_camp_wait_all();
