@@ -135,6 +135,10 @@ def read_results(paths):
 def summary(args):
     flips = read_plans(args.plans)
     results, exits, problems = read_results(args.results)
+    if args.only:
+        only = read_numbers(args.only)
+        flips = {number: flip for number, flip in flips.items() if number in only}
+        results = {number: result for number, result in results.items() if number in only}
     failed = list(problems)
     limit = args.retry_limit
 
@@ -268,6 +272,7 @@ def main():
     report.add_argument("--plans", nargs="+", required=True)
     report.add_argument("--results", nargs="+", required=True)
     report.add_argument("--targets")
+    report.add_argument("--only", help="file of flip numbers; the summary covers these alone")
     report.add_argument("--target", type=float, default=0.0)
     report.add_argument("--retry-limit", type=int, default=0)
     report.add_argument("--cost-check", action="store_true")
