@@ -11,13 +11,13 @@ CAMP_MACRO_LIB = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
 # job runs at once. CAMP_PARALLEL simulations run at a time over all of them,
 # and CAMP_CONFIRM percent of the flips are carried to the end of the job after
 # they converge. Each job keeps at most CAMP_MAX forked runs, running or waiting
-# for a slot, because every one holds its own snapshot (up to about 22 MB at
-# full size). It must stay above the number of runs of one job that go on to
-# the end at the same time, or the job waits for them.
+# for a slot, because every one holds its own snapshot. It must stay above the
+# number of runs of one job that go on to the end at the same time, or the job
+# waits for them.
 CAMP_JOBS_full := 2048_a:1 2048_a:2 2048_b:1 2048_b:2
 CAMP_PER_GROUP_full := 500
 CAMP_PARALLEL_full := 6
-CAMP_MAX_full := 24
+CAMP_MAX_full := 64
 CAMP_CONFIRM_full := 2.5
 CAMP_WATCHDOG_full := 20000000
 # The CI sample: one 512-bit job of the reduced build, 10 flips per group

@@ -67,9 +67,11 @@ static int slot_try(void) {
   return 0;
 }
 
+// A parent asks ten times as often as a child, so that it gets the next free
+// slot and goes on forking
 static void slot_take(void) {
   if (slot_count <= 0 || slot_fd >= 0) return;
-  struct timespec pause = {0, 20000000};
+  struct timespec pause = {0, in_child ? 20000000 : 2000000};
   while (!slot_try()) nanosleep(&pause, NULL);
 }
 
