@@ -51,8 +51,8 @@ typedef enum int {
 // of the first decoder's reads and pe 1 its complemented copy. FI_SEQ_STATE
 // flips a bit of the sequencer state while it is idle (pe 0), checking the
 // lengths (pe 1) or opening the output slot (pe 2). FI_FEED_B flips a bit of the B
-// word in the array's feed register, FI_RING_WORD one of the ring buffer word read next,
-// FI_RES_WORD one of the array's result word, FI_STREAM_ROW one of the row residue in lkb_resid's
+// word in the array's feed register, FI_RING_WORD one of the ring buffer's head
+// register (the word read next), FI_RES_WORD one of the array's result word, FI_STREAM_ROW one of the row residue in lkb_resid's
 // tag check of the B stream, and FI_MD_READ flips bits index and index + 1 of a code word that MD
 // (word pe) returns to an array port, which is a double error.
 typedef struct {
