@@ -674,16 +674,24 @@ FIXBUS, at the array register      The chain of the fix pass, if a fix word
                                    was loaded (``fix_live_reg``)
 FIXBUS, at a PE's fix input        The chain of that PE's fix pass
 ARR_CTL, result word parity        The chain that emitted the word
+PE errors in the first two cycles  The chain whose schedule ran, if only one
+of a pass or between passes, and   schedule ran in this cycle and the two
+RING and FEED from a retired       before
+slot's bypass
 =================================  ============================================
 
 Every other error clears ``alarm_one`` for the cycle, so that alarm flushes
-both chains. These are PE errors in the first two cycles of a pass, bypass
-parity of a retired slot, a fix-bus word with no fix pass, and every other
-ARR_CTL check. A PE between passes forwards operand words of either chain
-under the chain of its last pass, and a retired slot records no chain at all. The ARR_CTL checks
-watch the schedules, the ring buffer pointers, the result stream and the
-issue, which both chains share. A wrong count there can place a pass, a read
-or a result word of the other operation, and a shift by whole words does not
+both chains. These are a fix-bus word with no fix pass, every other ARR_CTL
+check, and the errors of the last row while both schedules run. A PE between
+passes forwards operand words of either chain under the chain of its last
+pass, and a retired slot records no chain at all. While one schedule runs
+alone, every word in the ring belongs to its operation, or to the last round
+of the other operation after all its passes have ended, where nothing reads
+it any more. A tied alarm carries the chain it is tied to, not the slot's
+recorded chain. The ARR_CTL checks watch the schedules, the ring buffer
+pointers, the result stream and the issue, which both chains share. A wrong
+count there can place a pass, a read or a result word of the other
+operation, and a shift by whole words does not
 change a residue, so the other chain's own end check could miss it.
 
 The words that the tied errors check are used by the one operation only.
@@ -1225,11 +1233,10 @@ SEQ                                    The sequencer's state decides what both
 VERIFY                                 Always an abort
 ARR_CTL other than the result word     Shared control of the array (above)
 parity
-RING, FEED from a retired slot's       The bypass records no chain
-bypass
 FIXBUS with no fix pass                No operation owns the word
-PE errors in the first two cycles      The PE may have forwarded words of the
-of a pass                              other chain
+PE errors in the first two cycles of   The PE may have forwarded words of the
+a pass or between passes, and bypass   other chain
+parity, while both schedules run
 FADD from the guard, the N' engines,   Control that both chains share, in
 the pending-result clash and the       lkb_fadd
 extra-word and zero checks

@@ -473,3 +473,18 @@ worked through the RTL, and each row gives the outcome.
        tied to ``res_chain_reg``.
      - ``test-datapath`` ``chainsrc`` (result word); ``test-top-fault``
        ``chain_sources`` (result word)
+   * - C16
+     - In the full build a bad feed word of chain 0 also fails the operand
+       parity of every PE between passes that forwards it, and those errors
+       could not be tied (C6), so almost every feed fault flushed both chains.
+       While only chain 0's schedule runs, every word that such a PE or a
+       retired slot's bypass forwards belongs to chain 0, or to chain 1's last
+       round after all its passes have ended. The errors are now tied to the
+       chain whose schedule ran alone in the cycle and the two before, and
+       the alarm names that chain rather than the slot's recorded one. While
+       both schedules run they still flush both, as C6 requires.
+     - Medium
+     - ``lone_run`` in the array's alarm logic, from the running flags of the
+       two schedules over three cycles.
+     - ``test-datapath-full`` ``chainsrc`` (feed); the case with both
+       schedules running is covered by reasoning only

@@ -732,37 +732,47 @@ module lkb_mmarray #(
   // operation: PE errors from PEs that ran a pass of the chain in the two cycles the errors report
   // on, a ring buffer word popped for the chain's round, a feed or A word loaded by its schedule,
   // a fix-bus word of its fix pass and a result word it emitted. A PE between passes forwards
-  // operand words of either chain under the chain of its last pass, a retired slot's bypass has no
-  // chain, and the other control checks steer what both chains share, so any of those errors
+  // operand words of either chain under the chain of its last pass, and a retired slot's bypass
+  // has no chain, so their errors belong to a chain only while no other schedule has run in the
+  // cycles they report on. The other control checks steer what both chains share, so any of them
   // flushes both.
   reg [NUM_PE-1:0] busy_d1_reg;
   reg [NUM_PE-1:0] busy_d2_reg;
   reg [NUM_PE-1:0] chain_d1_reg;
   reg fix_live_reg;
+  reg [1:0] run_d1_reg;
+  reg [1:0] run_d2_reg;
+  wire [1:0] run_recent = sched_running | run_d1_reg | run_d2_reg;
+  wire lone_run = run_recent[0] != run_recent[1];
+  wire lone_chain = run_recent[1];
   wire [NUM_PE-1:0] pe_err_any = pe_err_csa | pe_err_reg | pe_err_qadd | pe_err_pass;
   wire [NUM_PE-1:0] pe_err_loose = pe_err_any &
       ~(busy_d1_reg & busy_d2_reg & ~(chain_d1_reg ^ slot_chain_reg));
   wire fix_live_err = fix_par_err && fix_live_reg;
   wire [NUM_PE-1:0] pe_owned_err = pe_err_any | pe_err_fix;
 
+  wire forward_err = (|pe_err_loose) || bypass_link_err || bypass_op_err;
   wire tied_err1 = (|(pe_owned_err & slot_chain_reg)) || (ring_par_err && sc_head_act[1]) ||
       (feed_par_err && feed_chain_reg) || sc_feed_err[1] || (fix_live_err && fix_chain_reg) ||
-      (res_par_err && res_chain_reg);
+      (res_par_err && res_chain_reg) || (forward_err && lone_run && lone_chain);
   wire tied_err0 = (|(pe_owned_err & ~slot_chain_reg)) || (ring_par_err && !sc_head_act[1]) ||
       (feed_par_err && !feed_chain_reg) || sc_feed_err[0] || (fix_live_err && !fix_chain_reg) ||
-      (res_par_err && !res_chain_reg);
-  wire shared_err = (|pe_err_loose) || bypass_link_err || bypass_op_err ||
-      (fix_par_err && !fix_live_reg) || (|sc_ctl_err) || pe_ctl_err || array_shared_err;
+      (res_par_err && !res_chain_reg) || (forward_err && lone_run && !lone_chain);
+  wire shared_err = (forward_err && !lone_run) || (fix_par_err && !fix_live_reg) || (|sc_ctl_err) || pe_ctl_err || array_shared_err;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_d1_reg  <= {NUM_PE{1'b0}};
       busy_d2_reg  <= {NUM_PE{1'b0}};
       chain_d1_reg <= {NUM_PE{1'b0}};
+      run_d1_reg   <= 2'b00;
+      run_d2_reg   <= 2'b00;
     end else begin
       busy_d1_reg  <= pe_busy;
       busy_d2_reg  <= busy_d1_reg;
       chain_d1_reg <= slot_chain_reg;
+      run_d1_reg   <= sched_running;
+      run_d2_reg   <= run_d1_reg;
     end
   end
 
@@ -771,6 +781,11 @@ module lkb_mmarray #(
     if (!rst_n || flush) fix_live_reg <= 1'b0;
     else fix_live_reg <= |sc_fix_on;
   end
+
+  // A tied alarm names the chain it is tied to, which for a forwarded word is not the stale chain
+  // of the slot
+  wire alarm_one_next = (tied_err0 != tied_err1) && !shared_err;
+  wire alarm_chain = alarm_one_next ? tied_err1 : src_chain;
 
   reg alarm_valid_reg;
   reg [`LKB_ALARM_W-1:0] alarm_reg;
@@ -781,16 +796,16 @@ module lkb_mmarray #(
       alarm_reg       <= {`LKB_ALARM_W{1'b0}};
       alarm_one_reg   <= 1'b0;
     end else begin
-      alarm_one_reg <= (tied_err0 != tied_err1) && !shared_err;
+      alarm_one_reg <= alarm_one_next;
       alarm_valid_reg <= busy_any && (src_sel != `LKB_ASRC_NONE);
       alarm_reg <= {
         src_sel,
-        src_chain,
+        alarm_chain,
         pe_hit ? pe_sel : {`LKB_PE_W{1'b0}},
         pe_hit ? pe_word : {`LKB_WIDX_W{1'b0}},
         pe_hit ? pe_iter : {`LKB_ITER_W{1'b0}},
         {(16 - `LKB_SLOT_W) {1'b0}},
-        src_chain ? sc_dst_slot[`LKB_SLOT_W+:`LKB_SLOT_W] : sc_dst_slot[0+:`LKB_SLOT_W]
+        alarm_chain ? sc_dst_slot[`LKB_SLOT_W+:`LKB_SLOT_W] : sc_dst_slot[0+:`LKB_SLOT_W]
       };
     end
   end
