@@ -475,16 +475,21 @@ worked through the RTL, and each row gives the outcome.
        ``chain_sources`` (result word)
    * - C16
      - In the full build a bad feed word of chain 0 also fails the operand
-       parity of every PE between passes that forwards it, and those errors
-       could not be tied (C6), so almost every feed fault flushed both chains.
+       parity of the PEs between passes that forward it down the ring, and
+       those errors are not tied (C6), so the feed fault flushes both chains.
        While only chain 0's schedule runs, every word that such a PE or a
        retired slot's bypass forwards belongs to chain 0, or to chain 1's last
-       round after all its passes have ended. The errors are now tied to the
-       chain whose schedule ran alone in the cycle and the two before, and
-       the alarm names that chain rather than the slot's recorded one. While
-       both schedules run they still flush both, as C6 requires.
+       round after all its passes have ended, where nothing reads it. The
+       errors are now tied to the chain whose schedule ran alone in the cycle
+       and the two before, and the alarm names that chain rather than the
+       slot's recorded one. While both schedules run they still flush both,
+       as C6 requires. In ``chainsrc`` the bad word reaches the last PEs after
+       the other schedule has started, so the same fault points still flush
+       both (5 of 20 per chain order at s = 32, 8 of 52 at s = 64).
      - Medium
      - ``lone_run`` in the array's alarm logic, from the running flags of the
-       two schedules over three cycles.
-     - ``test-datapath-full`` ``chainsrc`` (feed); the case with both
-       schedules running is covered by reasoning only
+       two schedules over three cycles. Tying the forwarded words while both
+       schedules run needs the chain of the words at each slot, which is not
+       built (known issue).
+     - ``test-datapath-full`` ``chainsrc`` (feed, a known failure); the case
+       with both schedules running is covered by reasoning only
