@@ -688,7 +688,10 @@ pass, and a retired slot records no chain at all. While one schedule runs
 alone, every word in the ring belongs to its operation, or to the last round
 of the other operation after all its passes have ended, where nothing reads
 it any more. A tied alarm carries the chain it is tied to, not the slot's
-recorded chain. The ARR_CTL checks watch the schedules, the ring buffer
+recorded chain. A bad feed or ring word keeps its wrong parity as it travels
+on, so PEs between passes further down the ring report it again. When that
+happens while both schedules run, the fault flushes both chains even though
+the first error was tied. The ARR_CTL checks watch the schedules, the ring buffer
 pointers, the result stream and the issue, which both chains share. A wrong
 count there can place a pass, a read or a result word of the other
 operation, and a shift by whole words does not

@@ -414,8 +414,8 @@ worked through the RTL, and each row gives the outcome.
      - Low
      - FEED from the feed register and the A word is tied to its chain. FEED
        from a retired slot's bypass still flushes both.
-     - ``test-datapath`` ``chainsrc`` (feed); ``test-top-fault``
-       ``chain_sources`` (feed)
+     - ``test-datapath`` ``chainsrc`` (feed, a known failure in the full
+       build, C16); ``test-top-fault`` ``chain_sources`` (feed)
    * - C12
      - A fix-bus word fails its parity at the array register or at the fix
        PE's input. It flushed both. Only one fix pass uses the bus at a time,
