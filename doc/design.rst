@@ -688,7 +688,7 @@ pass, and a retired slot records no chain at all. While one schedule runs
 alone, every word in the ring belongs to its operation, or to the last round
 of the other operation after all its passes have ended, where nothing reads
 it any more. A tied alarm carries the chain it is tied to, not the slot's
-recorded chain. A bad feed or ring word keeps its wrong parity as it travels
+recorded chain. A bad feed word keeps its wrong parity as it travels
 on, so PEs between passes further down the ring report it again. When that
 happens while both schedules run, the fault flushes both chains even though
 the first error was tied. The ARR_CTL checks watch the schedules, the ring buffer
