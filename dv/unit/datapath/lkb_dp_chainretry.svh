@@ -301,8 +301,8 @@ task automatic chain_sweep(int kinds[$], int step);
             alone_flushes, single + 100);
 
         // The specification's workloads are the pairs of RSA-2048 and RSA-4096. A shared alarm
-        // still costs a pair, which is a known issue.
-        if (NUM_PE == 32 && kind != KIND_SHARED)
+        // re-runs both multiplications, but they overlap again, so it is held to the same limit.
+        if (NUM_PE == 32)
           score.check(worst <= single + 100, $sformatf(
                       "chain retry: %s, s=%0d retry costs %0d cycles, over one MM plus 100 (%0d)",
                       KIND_NAME[kind], s, worst, single + 100));
