@@ -26,9 +26,8 @@ Target                    What it does
                           quick way to run the netlist check on the whole
                           hierarchy.
 ``make synth``            Synthesizes ``lkb_top`` at full size (32 PEs, MAX_WORDS
-                          128) with ``syn/constraint.sdc`` and times it. On the
-                          previous RTL it took 22 minutes of synthesis and
-                          10 minutes of timing.
+                          128) with ``syn/constraint.sdc`` and times it. About
+                          17 to 22 minutes of synthesis and 10 of timing.
 ========================  ==========================================================
 
 The targets need ``FLOW_HOME``. They write into ``build/syn/<design>/`` (the
@@ -192,7 +191,8 @@ Results
 The figures below were measured with the PE split into its control, residue
 and checker modules, the registered retirement bypass, the two schedules of
 the array, the sequencer with its twin counters and SECDED-held job state,
-and the vector residue prediction. Timing before placement has no wire delay
+the vector residue prediction and, in the reduced and full top level, the
+registered ring head. Timing before placement has no wire delay
 and an ideal clock, and hold is not checked. The machine was heavily loaded
 during these runs, so the run times are longer than usual.
 
@@ -245,35 +245,39 @@ Reduced top level (``make synth-reduced``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (4)               246,384     +20.7            0  ring buffer count into
-                                                           ``a_par_reg`` of PE 0
-lkb_mmarray, own            29,921    +720.9            0  ``mask_reg`` to ``len_a_reg`` of
-                                                           schedule 0
-lkb_resid                   59,494    +470.3            0  ``opc_reg`` of lkb_fadd to the
+lkb_mmpe (4)               244,968    +213.7            0  ``mask_reg`` of the array into
+                                                           ``prod_par_reg`` of PE 2
+lkb_mmarray, own            29,972    +739.0            0  ``again_sel_reg`` of lkb_seq to
+                                                           ``len_a_reg`` of schedule 0
+lkb_resid                   59,322    +359.2            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_opmem                   14,154    +456.7            0  ``mask_reg`` of the array to
-                                                           ``code_reg`` of a bank
-lkb_seq                     16,478    +194.8            0  ``state_reg`` to the SECDED job
+lkb_opmem                   14,520    +526.8            0  ``mask_reg`` of the array to
+                                                           ``row_reg`` of a bank
+lkb_seq                     16,454    +194.6            0  ``state_reg`` to the SECDED job
                                                            word
-lkb_regs                    13,206    +279.1            0  ``mask_reg`` of the array to the
+lkb_regs                    13,206    +407.9            0  ``mask_reg`` of the array to the
                                                            AXI4 window
-lkb_fadd                    12,162    +350.7            0  ``state_reg`` to ``eq_acc_reg``
-lkb_fmgr                    12,898    +666.2            0  ``state_reg`` of lkb_seq to
-                                                           ``event_pe_reg``
+lkb_fadd                    12,285    +421.1            0  ``state_reg`` to ``eq_acc_reg``
+lkb_fmgr                    12,186    +698.6            0  ``state_reg`` of lkb_seq to
+                                                           ``commit_chain``
 Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                      404,697     +20.7            0
+Total                      402,913    +194.6            0
 =====================  ===========  ========  ===========  =====================================
 
-All 25,432 endpoints meet timing, and every row of the netlist check passes,
-the lkb_seq copies added with its hardening included. The SRAM macros have
-room: 1,096.1 ps on the worst path out of a macro and 1,825.5 ps on the worst
-path into one. This run is of the RTL with the retry of one chain and the
-lkb_seq hardening. The PE path's slack moves between runs although the PE's
-RTL is the same: earlier runs of nearly the same RTL gave +153.0 ps, and one
-gave -66.1 ps on the same path family, because Yosys's generated names change
-and the PE then maps differently (61,086 against 61,330 cells). Before the
-pass start was decoded a cycle ahead, the same build missed by 133.7 ps at
-seven PE endpoints, all from the schedule's cycle compare.
+All 25,504 endpoints meet timing, and every row of the netlist check passes.
+The rows of the ring head flops were added after this run, and
+``scripts/syn_check.py`` passes them on its netlist. This run is of the RTL
+with the registered ring head (see below). The worst path into PE 0 now starts at the
+retirement mask of slot NUM_PE-1, which selects the word that falls through the
+empty ring buffer, and has +245.9 ps (``emit_par``). The SRAM macros have
+room: 1,107.7 ps on the worst path out of a macro and 1,825.5 ps on the worst
+path into one. On a heavily loaded machine synthesis took 40 minutes and
+timing 5.
+
+The PE path's slack has moved between runs although the PE's RTL was the
+same: earlier runs of nearly the same RTL gave between -66.1 ps and +153.0 ps
+on the ring head path into PE 0, because Yosys's generated names change and
+the PE then maps differently (61,086 against 61,330 cells).
 
 Full design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -282,48 +286,68 @@ Full design (``make synth``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (32)            1,973,472     -12.2            2  ring buffer control of the array
-                                                           into ``emit_par`` and ``a_par_reg``
+lkb_mmpe (32)            1,980,288    +101.4            0  ``mask_reg`` of slot 31 through the
+                                                           fall-through word into ``a_par_reg``
                                                            of PE 0
-lkb_mmarray, own            85,947    +714.7            0  ``mask_reg`` to ``alarm``
-lkb_resid                   58,989    +365.0            0  ``opc_reg`` of lkb_fadd to the
+lkb_mmarray, own            86,023    +601.3            0  ``mask_reg`` to ``len_a_reg`` of
+                                                           schedule 0
+lkb_resid                   59,305    +436.7            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_opmem                   14,036    +312.1            0  ``mask_reg`` of the array to
-                                                           ``code_reg`` of HB
-lkb_seq                     13,551    +280.7            0  held job state to ``ck0_par_reg``
-lkb_regs                    13,016    +131.1            0  ``mask_reg`` of the array to the
+lkb_opmem                   14,226    +305.4            0  ``mask_reg`` of the array to
+                                                           ``code_reg`` of a bank
+lkb_seq                     16,492    +181.6            0  ``state_reg`` to the SECDED job
+                                                           word
+lkb_regs                    13,103    +112.2            0  ``mask_reg`` of the array to the
                                                            AXI4 window
-lkb_fmgr                    12,991    +800.3            0  ``mask_reg`` of the array to
-                                                           ``event_pe_reg``
-lkb_fadd                    12,295    +382.3            0  ``state_reg`` to ``eq_acc_reg``
+lkb_fmgr                    13,062    +509.5            0  ``mask_reg`` of the array to
+                                                           ``abort_count``
+lkb_fadd                    12,361    +403.8            0  ``state_reg`` to ``eq_acc_reg``
 Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                    2,184,297     -12.2            2
+Total                    2,194,860    +101.4            0
 =====================  ===========  ========  ===========  =====================================
 
-Of 83,293 endpoints 2 fail, with a total negative slack of 22.8 ps, both in
-PE 0. The path starts at a register of the array's ring buffer control,
-crosses its six-level buffer tree and the head multiplexer into PE 0, and
-ends after the PE's resolve adder in the parity of its first output word.
-The same path has +20.7 ps in the reduced build's last run, whose ring
-buffer holds far fewer words. Both retirement modes give the plain run's worst slack. The
-SRAM macros have room: 1,122.8 ps on the worst path out of a macro and
-1,825.5 ps on the worst path into one. Synthesis and timing took 16 minutes.
-All 55 rows of the netlist check pass.
+All 83,740 endpoints meet 480 MHz at the slow corner, and all 64 rows of the
+netlist check pass. The run is of the RTL with the retry of one chain, the
+lkb_seq hardening and the registered ring head. The worst path now starts at
+the retirement mask of slot 31, which fans out through a five-level buffer
+tree to the slot's output select. The selected word is the ring buffer input,
+which also fans out to the write data of all 67 buffer entries, and it falls
+through the head select into PE 0's resolve adder. Both retirement modes give
+the plain run's worst slack. The SRAM macros have room: 1,129.4 ps on the
+worst path out of a macro and 1,825.5 ps on the worst path into one.
+Synthesis took 17 minutes and timing 9 on a loaded machine.
 
-An earlier run of this RTL, before the pass start was decoded a
-cycle ahead, gave -45.7 ps at 5 endpoints (the schedule's cycle compare into
-PE 0). The RTL before that, with a combinational retirement bypass and no
-keep list, gave 2,063,412 cells and -6,505 ps.
+The same target on the RTL just before the registered ring head missed
+480 MHz by 206.3 ps at 15 endpoints of PE 0, with a total negative slack of
+1,891.0 ps (2,168,055 cells, all 58 rows of the netlist check passing). That
+path started at ``slot_reg`` of a schedule, whose compare with slot 0 decides
+whether the ring head is active. The decision went through the head gating of
+the array and a three-level buffer tree into PE 0, then through the resolve
+adder and the compare with its duplicate into ``err_qadd``. PE 0 is the only
+PE whose link input was not taken straight from flops, so the schedules now
+give their head outputs a cycle early and the array registers them with the
+word selects (``doc/design.rst``, Ring buffer). The array's own logic is the
+same size as before (86,023 against 86,104 cells). The design has 26,805 more
+cells, and they are in the PEs, whose RTL did not change (61,884 against
+61,041 cells each) but which map differently from run to run.
+
+Earlier runs of older RTL gave -12.2 ps at 2 endpoints (the ring buffer
+control into PE 0), -45.7 ps at 5 endpoints before the pass start was decoded
+a cycle ahead, and -6,505 ps with a combinational retirement bypass and no
+keep list.
 
 Known issues
 ------------
 
-#. **Ring buffer head into PE 0.** ``make synth`` misses 480 MHz by 12.2 ps
-   at two endpoints of PE 0 (``emit_par`` and ``a_par_reg``). The select of
-   the ring buffer's fall-through multiplexer comes from one register and
-   fans out through a six-level buffer tree before it reaches PE 0's resolve
-   adder. Register the head word, or give the select its own kept copies per
-   word group, without moving the round schedule.
+#. **Little margin into PE 0 and the AXI4 window.** ``make synth`` meets
+   480 MHz with 101.4 ps to spare before placement, about 5% of the cycle,
+   and the two worst path families both start at ``mask_reg[31]`` of the
+   array. Into PE 0, the mask bit fans out through five buffer levels to the
+   output select of slot 31, and the selected word fans out again to the
+   write data of the 67 ring buffer entries before it falls through to PE 0.
+   Into lkb_regs (+112.2 ps) the same mask bit reaches the read credit of the
+   AXI4 window. Placement adds wire delay to both, and the PE's own slack has
+   moved by about 200 ps between runs of nearly the same RTL.
 #. The PE is about 61,600 cells, so the 32 PEs of the full design are about
    2 million cells. The checker of the product tree (28,024 cells) is now
    larger than the tree it checks.
