@@ -230,8 +230,9 @@ All 1,956 endpoints meet 2,083 ps, the worst by 241.5 ps, which is about
 12% of the cycle left for wires and clock skew. The worst path runs from
 ``fix_on`` through the operand select of the second multiplier, nine
 carry-save layers and the layer parity into the product register's parity.
-Synthesis and timing took under 3 minutes. All 16 rows of the netlist check
-that apply to the PE pass.
+All 16 rows of the netlist check that apply to the PE pass. A run on the
+current RTL gave exactly these figures again. Synthesis and timing take under
+3 minutes on an idle machine and took 7 on a loaded one.
 
 The keep list matters here. The same PE synthesized with an empty keep list
 (``make synth-pe SYN_KEEP=``) loses ``lkb_mmqadd`` and ``lkb_mmpe_ctl_dup``
