@@ -66,6 +66,7 @@ package lkb_tb_pkg;
   `include "lkb_tests.svh"
   `include "lkb_fault_tests.svh"
   `include "lkb_perf_tests.svh"
+  `include "lkb_retry_tests.svh"
 `ifdef LKB_CAMPAIGN
   `include "lkb_camp_tests.svh"
 `endif

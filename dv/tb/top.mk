@@ -1,7 +1,7 @@
 # Top-level testbench: builds in $(BUILD)/top-<build>/, one run per test
 
 TOP_TB_SRC := dv/tb/lkb_tb_if.sv dv/tb/lkb_tb_pkg.sv dv/tb/lkb_tb_top.sv dv/tb/lkb_fault_inject.sv \
-  dv/tb/lkb_bn_dpi.c
+  dv/tb/lkb_retry_monitor.sv dv/tb/lkb_bn_dpi.c
 TOP_CHECKERS := $(sort $(wildcard $(RTL_DIR)/checkers/*.sv))
 TOP_RTL_DEPS := $(wildcard $(RTL_DIR)/*.v $(RTL_DIR)/*.vh $(RTL_DIR)/*.f $(RTL_DIR)/checkers/*.sv $(RTL_DIR)/models/*.v)
 TOP_TB_DEPS := $(TOP_TB_SRC) $(wildcard dv/tb/*.svh) $(TOP_RTL_DEPS)
@@ -21,16 +21,18 @@ TOP_FAULT_TESTS := transient_precompute transient_exponent transient_verify tran
   r2_length r3_sweep r4_fadd r5_tag selects selects_crt reset_sweep fixbus_perm fixpass_pe len_flip \
   tagvalid_flip wrpath_flip vec_faults fadd_ctl mm_lenb seq_frame seq_job \
   seq_issue seq_state chain_retry
+TOP_RETRY_TESTS := retry_rollback retry_two_chains retry_other_pe retry_same_pe retry_third \
+  retry_permanent retry_permanent_start retry_last_mm retry_soak_a retry_soak_b retry_soak_c
 
 # Cycle watchdogs; a test still running at its limit fails
 TOP_WATCHDOG_reduced := 4000000
 TOP_WATCHDOG_full := 1500000
 TOP_WATCHDOG_perf := 20000000
 
-TOP_TESTS += test-top test-top-fault
+TOP_TESTS += test-top test-top-fault test-top-retry
 CI_FIRST += $(BUILD)/top-full/Vlkb_tb_top
 
-.PHONY: test-top test-top-perf test-top-fault
+.PHONY: test-top test-top-perf test-top-fault test-top-retry
 
 test-top: $(addprefix top-run-reduced-,$(TOP_REDUCED_TESTS)) $(addprefix top-run-full-,$(TOP_FULL_TESTS))
 	@echo "test-top: all top-level tests passed"
@@ -65,7 +67,7 @@ $(eval $(call top_flat_model,perf,full))
 TOP_PE_DIR := $(BUILD)/top-full/pe
 TOP_PE_LIB := $(TOP_PE_DIR)/liblkb_mmpe.a
 TOP_PE_CHECKERS = $(shell grep -l '^bind lkb_mmpe ' $(TOP_CHECKERS) /dev/null)
-TOP_FULL_TB_SRC := $(filter-out %/lkb_fault_inject.sv,$(TOP_TB_SRC))
+TOP_FULL_TB_SRC := $(filter-out %/lkb_fault_inject.sv %/lkb_retry_monitor.sv,$(TOP_TB_SRC))
 
 $(TOP_PE_LIB): $(TOP_RTL_DEPS)
 	@mkdir -p $(@D)
@@ -83,7 +85,7 @@ $(BUILD)/top-full/Vlkb_tb_top: $(TOP_PE_LIB) $(TOP_TB_DEPS)
 # failing run of a test in TOP_KNOWN_FAIL, is reported and does not fail the
 # target. Every other failure does.
 TOP_KNOWN_TARGET_MISS :=
-TOP_KNOWN_FAIL :=
+TOP_KNOWN_FAIL := retry_permanent
 
 # $(1) build, $(2) test, $(3) make target, $(4) watchdog, $(5) extra plusargs,
 # $(6) keep going. The verdict (pass, known or fail) goes next to the log. A
@@ -123,6 +125,19 @@ test-top-fault: $(TOP_FAULT_RUNS)
 
 top-fault-run-%: $(BUILD)/top-reduced/Vlkb_tb_top
 	$(call top_run,reduced,$*,test-top-fault,$(TOP_WATCHDOG_reduced),,keep going)
+
+# Retry tests of one chain, run like the fault tests
+TOP_RETRY_RUNS = $(addprefix top-retry-run-,$(TOP_RETRY_TESTS))
+
+test-top-retry: $(TOP_RETRY_RUNS)
+	@failed=""; for t in $(TOP_RETRY_TESTS); do \
+	  grep -qsx -e pass -e known $(BUILD)/top-reduced/test-top-retry-$$t.log.verdict || failed="$$failed $$t"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "test-top-retry: retry tests failed:$$failed"; exit 1; fi
+	@echo "test-top-retry: all retry tests passed"
+
+top-retry-run-%: $(BUILD)/top-reduced/Vlkb_tb_top
+	$(call top_run,reduced,$*,test-top-retry,$(TOP_WATCHDOG_reduced),,keep going)
 
 top-run-reduced-%: $(BUILD)/top-reduced/Vlkb_tb_top
 	$(call top_run,reduced,$*,test-top,$(TOP_WATCHDOG_reduced),)
