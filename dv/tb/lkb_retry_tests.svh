@@ -629,6 +629,37 @@ class lkb_retry_tests extends lkb_perf_tests;
         expect_closed(faulted, what);
         expect_regs_after(what, 1, 0);
         env.run_one(crt_job(signer, 1, 2, rand_below(signer.n)));
+
+        // The same failures again with ABORT_THRESH at 2 lock the engine
+        what = "third failure in the retry at ABORT_THRESH 2";
+        env.write_reg(`LKB_REG_ABORT_THRESH, 2);
+        lkb_retry_ctl::clear_plans();
+        plan_stage(0, 1);
+        plan_stage(1, 2);
+        plan_stage(2, 0);
+        arm_plan(at);
+        faulted = crt_job(signer, 1, 3, rand_below(signer.n));
+        prepare(faulted);
+        faulted.exp_status = `LKB_STAT_FAULT;
+        env.submit_ok(faulted);
+        finish(faulted, allowed, what);
+        show_decisions(what);
+        repeat (50) @(env.ctl.cb);
+        env.board.flush();
+        env.expect_reg(`LKB_REG_STATUS, 32'h4, 32'h4, {what, ": STATUS.LOCKED"});
+        env.expect_reg(`LKB_REG_INT_STATUS, 32'h2, 32'h2, {what, ": INT_STATUS.LOCK"});
+        expect_regs_after(what, 2, 0);
+        read_log(entries);
+        lkb_report::check(count_entries(entries, `LKB_ACT_LOCK) == 1, {what, ": no LOCK entry"});
+        expect_closed(faulted, what);
+        env.wait_sweep();
+        begin
+          bit [1:0] resp;
+          env.reg_write(`LKB_REG_JOB_SUBMIT, 1, resp);
+          lkb_report::check(resp == RESP_SLVERR, {what, ": submission accepted while locked"});
+        end
+        for (int slot = 0; slot < 4; slot++)
+        env.read_output(slot, lkb_env::output_words(signer.nbits), {what, ", after the lock"});
       end
     endcase
     disarm_all();
