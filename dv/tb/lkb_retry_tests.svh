@@ -821,6 +821,23 @@ class lkb_retry_tests extends lkb_perf_tests;
              count.single);
   endfunction
 
+  // The operation issued last before the fault, and the one after it
+  function void show_flip_point(string what);
+    for (int i = 0; i < lkb_fault_ctl::trace.size(); i++) begin
+      lkb_traced_op op;
+      if (i + 1 < lkb_fault_ctl::trace.size() &&
+          lkb_fault_ctl::issue_cycle[i+1] <= lkb_fault_ctl::fired_cycle)
+        continue;
+      op = new(lkb_fault_ctl::trace[i]);
+      $display(
+          "%s: fault at cycle %0d, %0d after issue %0d (opcode %0d, chain %0d, D bank %0d slot %0d)",
+          what, lkb_fault_ctl::fired_cycle,
+          lkb_fault_ctl::fired_cycle - lkb_fault_ctl::issue_cycle[i], i, op.opcode, op.chain,
+          op.dst_bank, op.dst_slot);
+      break;
+    end
+  endfunction
+
   task checkers_on();
     lkb_retry_ctl::checkers_on_request = 1;
     while (lkb_retry_ctl::checkers_on_request) @(env.ctl.cb);
@@ -870,33 +887,56 @@ class lkb_retry_tests extends lkb_perf_tests;
     };
   endfunction
 
-  task test_soak(string key_name, int seed, int runs);
+  task test_soak(string key_name, int seed, int runs, bit pe_only = 0);
     soak_target_t targets[$];
     lkb_soak_count counts[string];
     lkb_soak_count total = new();
     int span;
     int failures;
+    int only = -1;
     soak_targets(targets);
+    if (pe_only)
+      targets = targets.find(t) with (t.kind inside {FI_PE_LINK, FI_PE_A, FI_PE_B, FI_PE_FIX_PREV});
     process::self().srandom(seed);
     start_signer(key_name);
     env.probe_percent = 0;
     clean_crt();
     span = int'(clean_issue[$] - clean_issue[0]);
+    $display("soak: %0d multiplications issued while another was in flight",
+             lkb_fault_ctl::mm_overlap);
     $display("soak: key %s, seed %0d, %0d runs, %0d issues over %0d cycles", key_name, seed, runs,
              clean_trace.size(), span);
 
     lkb_retry_ctl::checkers_off_at_flip = 1;
+    void'($value$plusargs("SOAK_ONLY=%d", only));
     for (int run = 0; run < runs; run++) begin
-      soak_target_t picked = targets[$urandom_range(targets.size()-1)];
-      lkb_fault_target flipped = target(
-          picked.kind, $urandom_range(picked.pes - 1), $urandom_range(picked.bits - 1)
-      );
-      bit stuck = $urandom_range(3) == 0;
-      bit value = 1'($urandom);
-      int delay = $urandom_range(span);
-      lkb_job faulted = crt_job(signer, 1, run % 4, rand_below(signer.n));
-      string name = picked.kind.name();
-      string what = $sformatf(
+      soak_target_t picked;
+      lkb_fault_target flipped;
+      bit stuck;
+      bit value;
+      int delay;
+      lkb_job faulted;
+      string name;
+      string what;
+      bit [31:0] head0;
+      bit [31:0] head1;
+      bit [63:0] entries[$];
+      int failed_before = lkb_report::failed;
+      string outcome;
+      lkb_soak_count count;
+
+      // Every run has a seed of its own, so that +SOAK_ONLY=run repeats it alone
+      if (only >= 0 && run != only) continue;
+      process::self().srandom(seed * 1000 + run);
+      picked = targets[$urandom_range(targets.size()-1)];
+      flipped =
+          target(picked.kind, $urandom_range(picked.pes - 1), $urandom_range(picked.bits - 1));
+      stuck = $urandom_range(3) == 0;
+      value = 1'($urandom);
+      delay = $urandom_range(span);
+      faulted = crt_job(signer, 1, run % 4, rand_below(signer.n));
+      name = picked.kind.name();
+      what = $sformatf(
           "soak run %0d: %s %s pe %0d bit %0d at %0d cycles after the first issue",
           run,
           stuck ? $sformatf(
@@ -907,12 +947,6 @@ class lkb_retry_tests extends lkb_perf_tests;
           flipped.index,
           delay
       );
-      bit [31:0] head0;
-      bit [31:0] head1;
-      bit [63:0] entries[$];
-      int failed_before = lkb_report::failed;
-      string outcome;
-      lkb_soak_count count;
 
       // From reset, so that no run sees what an earlier one left behind
       if (run != 0) begin
@@ -961,6 +995,7 @@ class lkb_retry_tests extends lkb_perf_tests;
         total.broken++;
         outcome = "FAILED";
         show_job_log(what, faulted);
+        show_flip_point(what);
       end else if (!lkb_fault_ctl::fired) begin
         count.idle++;
         total.idle++;
@@ -974,6 +1009,7 @@ class lkb_retry_tests extends lkb_perf_tests;
         total.verified++;
         outcome = "VERIFY, nothing released";
         show_job_log(what, faulted);
+        show_flip_point(what);
       end else if (entries.size() == 0) begin
         count.quiet++;
         total.quiet++;
@@ -1003,8 +1039,75 @@ class lkb_retry_tests extends lkb_perf_tests;
                       ));
   endtask
 
+  // A flip of the bank select of lkb_fadd's destination while a doubling of
+  // the setup writes, which the soak found. The doubling then writes the bank
+  // of its own source. Every ending must be the model's result, or an abort
+  // status with nothing released, and the outcomes are counted.
+  task dst_case(lkb_job faulted, int point, int delay, string what, ref int outcomes[4]);
+    bit [7:0] allowed[$] = '{`LKB_STAT_FAULT, `LKB_STAT_VERIFY};
+    if (!found(point, what)) return;
+    arm_flip(target(FI_FADD_DST, 0, 18), point, delay);
+    lkb_retry_ctl::checkers_off_at_flip = 1;
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    if (faulted.status != `LKB_STAT_OK) expect_closed(faulted, what);
+    if (faulted.status == `LKB_STAT_VERIFY) show_job_log(what, faulted);
+    case (faulted.status)
+      `LKB_STAT_OK: outcomes[0]++;
+      `LKB_STAT_FAULT: outcomes[1]++;
+      `LKB_STAT_VERIFY: outcomes[2]++;
+      default: outcomes[3]++;
+    endcase
+    env.reset();
+    checkers_on();
+    lkb_retry_ctl::checkers_off_at_flip = 0;
+    env.wait_sweep();
+    env.write_reg(`LKB_REG_ABORT_THRESH, 255);
+  endtask
+
+  task test_dst_bank();
+    lkb_key modulus = modulus_key(96, 64);
+    lkb_key signer = key("0095_a");
+    int doublings[$];
+    int outcomes[4] = '{0, 0, 0, 0};
+    env.start();
+    learn_zero_code();
+    env.probe_percent = 0;
+
+    // The doublings of the q context in RSA_CRT (chain 1)
+    env.load_key(signer, 1);
+    run_clean(crt_job(signer, 1, 0, signer.m));
+    foreach (ops[i]) if (ops[i].opcode == `LKB_OP_DBL && ops[i].chain) doublings.push_back(i);
+    foreach (doublings[k]) begin
+      if (k != 2 && k != 22 && k != doublings.size() / 2 && k != doublings.size() - 1) continue;
+      for (int delay = 6; delay <= 12; delay += 2) begin
+        env.load_key(signer, 1);
+        dst_case(crt_job(signer, 1, 1 + k % 3, rand_below(signer.n)), doublings[k], delay,
+                 $sformatf(
+                 "RSA_CRT, q doubling %0d (issue %0d), flip %0d cycles after its issue",
+                 k,
+                 doublings[k],
+                 delay
+                 ), outcomes);
+      end
+    end
+
+    // MODEXP has no verification
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+    for (int n = 2; n < 40; n += 9) begin
+      env.load_key(modulus, 0);
+      dst_case(exp_job(modulus, 1 + n % 3), nth_opcode_after(0, `LKB_OP_DBL, n), 10, $sformatf(
+               "MODEXP, doubling %0d, flip 10 cycles after its issue", n), outcomes);
+    end
+    $display("destination bank flips: %0d OK, %0d FAULT, %0d VERIFY, %0d other", outcomes[0],
+             outcomes[1], outcomes[2], outcomes[3]);
+  endtask
+
   task run(string name);
     case (name)
+      "retry_dst_bank": test_dst_bank();
       "retry_rollback": test_rollback_pending();
       "retry_two_chains": test_two_chains();
       "retry_other_pe": test_retry_again("other PE");
@@ -1016,6 +1119,7 @@ class lkb_retry_tests extends lkb_perf_tests;
       "retry_soak_a": test_soak("0064_a", 11, 40);
       "retry_soak_b": test_soak("0095_a", 23, 40);
       "retry_soak_c": test_soak("0064_b", 37, 40);
+      "retry_soak_pe": test_soak("0256_a", 41, 20, 1);
       default: super.run(name);
     endcase
   endtask
