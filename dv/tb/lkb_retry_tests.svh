@@ -39,7 +39,7 @@ class lkb_retry_ctl;
   static bit pending_fired;
   static longint unsigned pending_cycle;
 
-  // Link flips in two PEs of different chains in one cycle
+  // Flips in two PEs of different chains in one cycle
   static bit pair_armed;
   static int pair_after;
   static int pair_skip;
