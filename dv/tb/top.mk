@@ -22,7 +22,8 @@ TOP_FAULT_TESTS := transient_precompute transient_exponent transient_verify tran
   tagvalid_flip wrpath_flip vec_faults fadd_ctl mm_lenb seq_frame seq_job \
   seq_issue seq_state chain_retry chain_sources
 TOP_RETRY_TESTS := retry_rollback retry_two_chains retry_other_pe retry_same_pe retry_third \
-  retry_permanent retry_permanent_start retry_last_mm retry_soak_a retry_soak_b retry_soak_c retry_soak_pe retry_dst_bank
+  retry_permanent retry_permanent_start retry_last_mm retry_soak_a retry_soak_b retry_soak_c \
+  retry_soak_pe retry_dst_bank
 
 # Cycle watchdogs; a test still running at its limit fails
 TOP_WATCHDOG_reduced := 4000000
