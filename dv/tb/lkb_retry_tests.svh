@@ -620,6 +620,23 @@ class lkb_retry_tests extends lkb_perf_tests;
         env.run_one(job(`LKB_JOB_MONTMUL, signer, 1, 3));
         env.run_one(crt_job(signer, 1, 0, signer.m));
         expect_regs_after({what, ", later jobs"}, 0, 32'h1 << original[`LKB_AL_PE]);
+
+        // A transient in another PE of the same operation, with one PE retired
+        what = "transient in PE 2 with one PE retired";
+        lkb_retry_ctl::clear_plans();
+        plan_stage(0, original[`LKB_AL_PE] == 2 ? 0 : 2);
+        arm_plan(at);
+        faulted = crt_job(signer, 1, 1, rand_below(signer.n));
+        run_faulted(faulted, allowed, what);
+        lkb_report::check(lkb_retry_ctl::stage_fired[0], {what, ": the link flip was never made"});
+        $display("%s: first alarm %s", what, alarm_text(alarm_after(lkb_retry_ctl::stage_cycle[0])
+                 ));
+        show_decisions(what);
+        read_job_log(faulted, entries);
+        lkb_report::check(count_entries(entries, `LKB_ACT_RETRY, 1) != 0, {
+                          what, ": no RETRY entry of a PE alarm"});
+        expect_clean_log(entries, what);
+        expect_regs_after(what, 0, 32'h1 << original[`LKB_AL_PE]);
       end
       default: begin
         lkb_report::check(single_retries() == 2 && lkb_retry_ctl::abort_cycle.size() == 1, {
