@@ -363,7 +363,7 @@ class lkb_retry_tests extends lkb_perf_tests;
         if (seq_alarm >= 0) begin
           longint alarm_at = longint'(lkb_retry_ctl::alarm_cycle[seq_alarm]) -
               longint'(lkb_retry_ctl::stage_issue[0]);
-          lkb_report::check(alarm_at == longint'(retry_at - issue) + shift, $sformatf(
+          lkb_report::check(alarm_at == longint'(retry_at - issue) + longint'(shift), $sformatf(
                             "%s: the sequencer alarm came %0d cycles from the retry",
                             case_what,
                             alarm_at - longint'(retry_at - issue)
@@ -379,7 +379,7 @@ class lkb_retry_tests extends lkb_perf_tests;
         lkb_report::check(seq_reason_logged(entries, 4'd9) && count_entries(
                           entries, `LKB_ACT_ROLLBACK) != 0, {
                           case_what, ": no ROLLBACK entry of a SEQ alarm with the frame reason"});
-        lkb_report::check(count_entries(entries, `LKB_ACT_RETRY, 1, chain) != 0, {
+        lkb_report::check(count_entries(entries, `LKB_ACT_RETRY, 1, int'(chain)) != 0, {
                           case_what, ": no RETRY entry of the PE alarm"});
         expect_clean_log(entries, case_what);
         expect_regs_after(case_what, 0, 0);
@@ -515,12 +515,11 @@ class lkb_retry_tests extends lkb_perf_tests;
         read_job_log(faulted, entries);
         lkb_report::check(count_entries(entries, `LKB_ACT_RETRY, 1) != 0, {
                           what, ": no RETRY entry of a PE alarm"});
-        if (count_entries(
-                entries, `LKB_ACT_RETRY, 1, chain[0]
-            ) == 0 || count_entries(
-                entries, `LKB_ACT_RETRY, 1, chain[1]
-            ) == 0)
-          $display("%s: the error log names one chain only", what);
+        // The array sends one alarm record per cycle, so the log may lack the
+        // other chain's error. That is printed here, not checked.
+        $display("%s: RETRY entries of PE alarms, %0d of chain %0d and %0d of chain %0d", what,
+                 count_entries(entries, `LKB_ACT_RETRY, 1, int'(chain[0])), chain[0],
+                 count_entries(entries, `LKB_ACT_RETRY, 1, int'(chain[1])), chain[1]);
         expect_clean_log(entries, what);
         expect_regs_after(what, 0, 0);
         show_job_log(what, faulted);
@@ -580,8 +579,9 @@ class lkb_retry_tests extends lkb_perf_tests;
       "other PE": begin
         lkb_report::check(lkb_retry_ctl::retry_cycle.size() == 2 && single_retries() == 2, {
                           what, ": not two retries of the chain alone"});
-        lkb_report::check(count_entries(entries, `LKB_ACT_RETRY, 1, lkb_retry_ctl::plan_chain) >= 2,
-                          {what, ": fewer than two RETRY entries of PE alarms of the chain"});
+        lkb_report::check(count_entries(entries, `LKB_ACT_RETRY, 1, int'(lkb_retry_ctl::plan_chain)
+                          ) >= 2, {what, ": fewer than two RETRY entries of PE alarms of the chain"
+                          });
         lkb_report::check(count_entries(entries, `LKB_ACT_ROLLBACK) == 0, {
                           what, ": ROLLBACK entry, so the commits left issue order"});
         expect_clean_log(entries, what);
@@ -795,7 +795,7 @@ class lkb_retry_tests extends lkb_perf_tests;
     lkb_report::check(lkb_retry_ctl::flush_cycle.size() != 0, {what, ": no flush"});
     disarm_all();
     read_job_log(faulted, entries);
-    lkb_report::check(count_entries(entries, `LKB_ACT_RETRY, 1, ops[at].chain) != 0, {
+    lkb_report::check(count_entries(entries, `LKB_ACT_RETRY, 1, int'(ops[at].chain)) != 0, {
                       what, ": no RETRY entry of the chain's PE alarm"});
     expect_clean_log(entries, what);
     expect_regs_after(what, 0, 0);
