@@ -838,7 +838,7 @@ class lkb_retry_tests extends lkb_perf_tests;
              count.single);
   endfunction
 
-  // The operation issued last before the fault, and the one after it
+  // The operation issued last before the fault
   function void show_flip_point(string what);
     for (int i = 0; i < lkb_fault_ctl::trace.size(); i++) begin
       lkb_traced_op op;
@@ -919,10 +919,10 @@ class lkb_retry_tests extends lkb_perf_tests;
     env.probe_percent = 0;
     clean_crt();
     span = int'(clean_issue[$] - clean_issue[0]);
-    $display("soak: %0d multiplications issued while another was in flight",
-             lkb_fault_ctl::mm_overlap);
     $display("soak: key %s, seed %0d, %0d runs, %0d issues over %0d cycles", key_name, seed, runs,
              clean_trace.size(), span);
+    $display("soak: %0d multiplications issued while another was in flight",
+             lkb_fault_ctl::mm_overlap);
 
     lkb_retry_ctl::checkers_off_at_flip = 1;
     void'($value$plusargs("SOAK_ONLY=%d", only));
