@@ -634,12 +634,21 @@ def remove_unread(circuit, tlib):
     return dead_cells
 
 
-def fault_sites(circuit, tlib, clocks):
+def in_scope(cell, scope):
+    """Whether a cell of the flat netlist lies in one of the scope's instances (all cells if none)."""
+    if not scope:
+        return True
+    name = cell.lstrip("\\")
+    return any(name.startswith(prefix + ".") for prefix in scope)
+
+
+def fault_sites(circuit, tlib, clocks, scope=None):
     """Collapsed stuck-at sites as (line, names), and the fault count before collapsing.
 
     A net with one reader is one line after the one-to-one forks are removed, so the driver's
     output fault and the reader's input fault land on the same line and count once. Pins of
-    cells that nothing reads get sites without a line.
+    cells that nothing reads get sites without a line. With a scope, only pins of cells in its
+    instances are fault sites, and a line that joins such a pin with a pin outside is one site.
     """
     dead_cells = remove_unread(circuit, tlib)
     circuit.eliminate_1to1_forks()
@@ -647,7 +656,7 @@ def fault_sites(circuit, tlib, clocks):
     sites = {}
     pins_total = 0
     for name, kind, inputs in dead_cells:
-        if kind.startswith("TIE"):
+        if kind.startswith("TIE") or not in_scope(name, scope):
             continue
         for position, connected in enumerate(inputs):
             pin = tlib.pin_name(kind, position, False)
@@ -661,22 +670,66 @@ def fault_sites(circuit, tlib, clocks):
     def pin_label(node, position, output):
         return f"{node.name}/{tlib.pin_name(node.kind, position, output)}"
 
+    outside = {}
     for node in cells:
         if is_tie(node):
             continue
+        inside = in_scope(node.name, scope)
+        found = sites if inside else outside
         for position, line in enumerate(node.outs):
             if line is None:
                 continue
-            pins_total += 1
-            sites.setdefault(id(line), [line, []])[1].append(pin_label(node, position, True))
+            pins_total += inside
+            found.setdefault(id(line), [line, []])[1].append(pin_label(node, position, True))
         for position, line in enumerate(node.ins):
             if line is None:
                 continue
             if tlib.pin_name(node.kind, position, False) in clocks.get(node.kind, set()):
                 continue
-            pins_total += 1
-            sites.setdefault(id(line), [line, []])[1].append(pin_label(node, position, False))
+            pins_total += inside
+            found.setdefault(id(line), [line, []])[1].append(pin_label(node, position, False))
+    for key, (_, names) in outside.items():
+        if key in sites:
+            sites[key][1] += names
     return list(sites.values()), 2 * pins_total
+
+
+def register_of(name):
+    """A flop or port name without its bit index and Yosys suffix: u_out.wr_data_reg[3]$_DFF_P_ is u_out.wr_data_reg."""
+    name = re.sub(r"\$.*$", "", name.lstrip("\\"))
+    return re.sub(r"\[\d+\]", "", name)
+
+
+def site_places(circuit, sites, clocks):
+    """For each site the register it belongs to: the flop whose pin it is, or else the first flop or
+    output port that its line reaches, searched breadth first."""
+    def is_flop(node):
+        return node is not None and bool(clocks.get(node.kind))
+
+    places = []
+    for line, names in sites:
+        own = [circuit.cells.get(name.split("/")[0]) for name in names]
+        flops = [node.name for node in own if is_flop(node)]
+        if flops:
+            places.append(register_of(flops[0]))
+            continue
+        if line is None:
+            places.append("(cell with no reader)")
+            continue
+        found = None
+        queue = [line]
+        seen = set()
+        while queue and found is None and len(seen) < 2000:
+            node = queue.pop(0).reader
+            if node is None or id(node) in seen:
+                continue
+            seen.add(id(node))
+            if node.kind == "output" or is_flop(node):
+                found = node.name
+            else:
+                queue += [out for out in node.outs if out is not None]
+        places.append(register_of(found) if found else "(no register within reach)")
+    return places
 
 
 def forward_lines(line):
@@ -700,7 +753,11 @@ class Engine:
                           and not n.kind.startswith("__const")})
         if unknown:
             fail(f"netlist cells without a TechLib entry: {' '.join(unknown)}")
-        self.sites, self.faults_uncollapsed = fault_sites(circuit, tlib, clocks)
+        self.scope = spec.get("faults_in", [])
+        self.sites, self.faults_uncollapsed = fault_sites(circuit, tlib, clocks, self.scope)
+        if not self.sites:
+            fail(f"no fault site in {' '.join(self.scope)}")
+        self.site_places = site_places(circuit, self.sites, clocks)
         circuit.resolve_tlib_cells(tlib)
         self.circuit = circuit
         self.site_lines = np.array([entry[0].index if entry[0] is not None else -1 for entry in self.sites],
@@ -734,6 +791,7 @@ class Engine:
         self.widths = {name: width for _, name, width in self.columns}
         self.setup_ports()
         self.setup_checks()
+        self.memories = Memories(self, spec["memories"]) if spec.get("memories") else None
 
     def setup_ports(self):
         io_index = {node.name: k for k, node in enumerate(self.circuit.io_nodes)}
@@ -776,6 +834,17 @@ class Engine:
             fail(f"the trace holds reset for {low} cycles, at least 4 are needed")
         self.first_cycle = low
 
+        # A register without reset starts at 0 in the netlist and at a random value in the
+        # recorded run, so an output it drives is compared from its first load. The spec names,
+        # for each such output, the output whose first high cycle marks that load.
+        self.check_from = np.full(len(self.out_cols), low, dtype=np.int64)
+        for reference, loaded in self.spec.get("compare_after", {}).items():
+            rows = [self.out_row[key] for key in port_bits(reference, self.widths) if key in self.out_row]
+            marks = np.flatnonzero(self.column_bits(loaded)[low:])
+            if not rows or len(marks) == 0:
+                fail(f"compare_after: {reference} is not an output or {loaded} never rises")
+            self.check_from[rows] = np.maximum(self.check_from[rows], low + marks[0])
+
         # X is allowed only in outputs and marks during the reset cycles, which are not compared
         inputs = {name for kind, name, _ in self.columns if kind == "in"}
         for row, name in self.unknown:
@@ -795,12 +864,24 @@ class Engine:
             fail(f"{name} is not a one-bit trace column")
         return self.bits[name][:, 0]
 
+    def column_bits(self, reference):
+        """One bit of a trace column, as name or name[bit]."""
+        bits = port_bits(reference, self.widths)
+        if len(bits) != 1:
+            fail(f"{reference} is not one bit")
+        name, bit = bits[0]
+        return self.bits[name][:, bit]
+
     def setup_checks(self):
         self.groups = []
         for group in self.spec.get("results", []):
             rows = [row for port in group["ports"] for row in self.rows_of(port)]
-            valid = self.rows_of(group["valid"])[0] if group.get("valid") else None
-            if "consume" in group:
+            valid = group.get("valid")
+            if valid is not None:
+                valid = np.array([self.rows_of(port)[0] for port in ([valid] if isinstance(valid, str) else valid)])
+            if group.get("consume") == "now":
+                consume = np.ones(self.cycles, dtype=np.uint8)
+            elif "consume" in group:
                 consume = self.column(group["consume"])
             else:
                 consume = np.zeros(self.cycles, dtype=np.uint8)
@@ -813,9 +894,19 @@ class Engine:
             labels = [f"{name}[{bit}]" for port in group["ports"] for name, bit in port_bits(port, self.widths)]
             self.groups.append({"rows": np.array(rows), "valid": valid, "next": next_consume,
                                 "labels": labels, "name": "/".join(group["ports"])})
-        self.alarm_rows = np.array([row for port in self.spec.get("alarms", []) for row in self.rows_of(port)],
-                                   dtype=np.int64)
+        # Alarm sources: an alarm port names its unit, or the spec's unit when it is a bare name
         self.alarm_lead = int(self.spec.get("alarm_lead", 0))
+        self.alarms = []
+        self.alarm_chains = []
+        for entry in self.spec.get("alarms", []):
+            if isinstance(entry, str):
+                entry = {"port": entry, "source": self.spec.get("unit", "unit")}
+            self.alarms.append((entry["source"], np.array(self.rows_of(entry["port"]), dtype=np.int64),
+                                int(entry.get("lead", self.alarm_lead))))
+            if "one" in entry:
+                self.alarm_chains.append((len(self.alarms) - 1, self.rows_of(entry["one"])[0],
+                                          self.rows_of(entry["chain"])[0]))
+        self.setup_in_flight()
         self.parity = []
         for entry in self.spec.get("parity", []):
             data = [row for port in entry["data"] for row in self.rows_of(port)]
@@ -826,10 +917,70 @@ class Engine:
                                 int(entry.get("lead", 0)), unless))
         if not self.groups:
             fail("the spec lists no results")
-        if len(self.alarm_rows) == 0 and not self.parity:
+        if not self.alarms and not self.parity:
             fail("the spec lists no alarms and no parity checks")
-        # Alarm sources as (rows, lead): one for the alarm ports, one per parity entry
-        self.leads = sorted({self.alarm_lead} | {entry[3] for entry in self.parity})
+        for source, rows, _ in self.alarms:
+            raised = np.flatnonzero(self.out_values[self.first_cycle:, rows].any(axis=1))
+            if len(raised):
+                fail(f"the recorded run raises an alarm of {source} at cycle {self.first_cycle + raised[0]}")
+        self.sources = list(dict.fromkeys([source for source, _, _ in self.alarms]
+                                          + (["parity"] if self.parity else [])))
+        self.check_outputs()
+
+    def setup_in_flight(self):
+        """Which chains have an operation in flight in each cycle of the fault-free run.
+
+        An alarm that names one chain while the other chain has an operation in flight makes
+        lkb_fmgr retry that chain alone and lets the other one commit. We cannot tell which chain
+        a corrupted bank row belongs to, so such an alarm is not credited: the machine stays
+        watched, and only a later alarm that stops both chains, or one at a time when the other
+        chain has nothing in flight, detects its corruption.
+        """
+        self.other_busy = None
+        if not self.alarm_chains:
+            return
+        flight = self.spec.get("in_flight")
+        if flight is None:
+            fail("alarms that name one chain need the spec's in_flight columns")
+        issue = self.column_bits(flight["issue"])
+        issue_chain = self.column_bits(flight["issue_chain"])
+        commit = self.column_bits(flight["commit"])
+        commit_chain = self.column_bits(flight["commit_chain"])
+        flush = self.column_bits(flight["flush"])
+        busy = np.zeros((self.cycles, 2), dtype=bool)
+        state = [False, False]
+        for cycle in range(self.cycles):
+            busy[cycle] = state
+            if flush[cycle]:
+                state = [False, False]
+            if commit[cycle]:
+                state[commit_chain[cycle]] = False
+            if issue[cycle]:
+                state[issue_chain[cycle]] = True
+        # Per cycle and named chain: whether the other chain is in flight, as a byte mask
+        self.other_busy = np.where(busy[:, ::-1], np.uint8(255), np.uint8(0))
+
+    def check_outputs(self):
+        """With a list of the other outputs in the spec, every output must be a result, an alarm,
+        a parity bit or on that list, so that no output of the netlist is left unwatched unawares."""
+        others = self.spec.get("other_outputs")
+        if others is None:
+            return
+        listed = set()
+        for group in self.spec.get("results", []):
+            valid = group.get("valid") or []
+            for port in group["ports"] + ([valid] if isinstance(valid, str) else valid):
+                listed.update(self.rows_of(port))
+        for _, rows, _ in self.alarms:
+            listed.update(rows.tolist())
+        for rows, valid, _, _, unless in self.parity:
+            listed.update(rows.tolist())
+            listed.update(row for row in (valid, unless) if row is not None)
+        for port in others:
+            listed.update(self.rows_of(port))
+        left = [self.out_label(row) for row in range(len(self.out_cols)) if row not in listed]
+        if left:
+            fail(f"outputs that the spec does not account for: {' '.join(left[:12])}")
 
     def simulator(self, faults, machines):
         """A kyupy LogicSim whose op list carries one injection gate per fault site of the batch.
@@ -920,16 +1071,23 @@ class Engine:
         stable = False
         mismatch = None
         self.simulated = 0
+        overrides = []
+        overridden = False
+        if self.memories:
+            self.memories.start()
         cycle = 0
         while cycle < self.cycles:
             inputs = self.in_values[cycle]
-            if stable and np.array_equal(inputs, previous_inputs):
+            if stable and not overrides and not overridden and np.array_equal(inputs, previous_inputs):
                 # Same inputs and no machine still watched changed its state in the last cycle,
                 # so for every watched machine this cycle repeats the last one
                 mismatch = mismatch or self.check_good(outputs, cycle)
                 cycle += 1
                 continue
             logic.s[0, self.in_index, 0, :] = np.where(inputs[:, None] != 0, ALL_ONES, np.uint64(0))
+            if overrides:
+                self.memories.apply(logic, self.in_index, overrides)
+            overridden = bool(overrides)
             state_before = logic.s[0, ppio, 0, :].copy()
             logic.s_to_c()
             if self.check_left > 0:
@@ -950,6 +1108,8 @@ class Engine:
             if cycle >= self.first_cycle:
                 mismatch = mismatch or self.check_good(outputs, cycle)
                 track.cycle(cycle, outputs)
+            if self.memories:
+                overrides = self.memories.step(cycle, outputs, track.watched, track)
             changed = np.bitwise_or.reduce((state_before ^ logic.s[0, ppio, 0, :]).view(np.uint8), axis=0)
             changed &= track.watched
             stable = not changed.any()
@@ -960,21 +1120,24 @@ class Engine:
                 track.defer(np.flatnonzero(restless >= RESTLESS_LIMIT))
             cycle += 1
         return (track.first_corrupt, track.first_port, track.earliest_consume, track.first_alarm, mismatch,
-                track.deferred)
+                track.deferred, track.source_alarm)
 
     def check_good(self, outputs, cycle):
         """Machine 0 against the recorded outputs: a message on a mismatch."""
         good = outputs[:, 0] & 1
         expected = self.out_values[cycle]
-        if cycle >= self.first_cycle and not np.array_equal(good, expected):
-            bad = [f"{self.out_cols[k][1]}[{self.out_cols[k][2]}]" for k in np.flatnonzero(good != expected)]
+        compared = self.check_from <= cycle
+        if cycle >= self.first_cycle and not np.array_equal(good[compared], expected[compared]):
+            bad = [f"{self.out_cols[k][1]}[{self.out_cols[k][2]}]"
+                   for k in np.flatnonzero((good != expected) & compared)]
             return f"the fault-free netlist differs from the trace at cycle {cycle}: {' '.join(bad[:12])}"
         return None
 
     def first_port(self, group, differ, machine):
         byte, bit = machine >> 3, machine & 7
-        if group["valid"] is not None and (differ[group["valid"], byte] >> bit) & 1:
-            return self.out_label(group["valid"])
+        for row in group["valid"] if group["valid"] is not None else []:
+            if (differ[row, byte] >> bit) & 1:
+                return self.out_label(row)
         for position, row in enumerate(group["rows"]):
             if (differ[row, byte] >> bit) & 1:
                 return group["labels"][position]
@@ -985,6 +1148,126 @@ class Engine:
         return f"{name}[{bit}]"
 
 
+def bits_value(column):
+    return sum(int(bit) << position for position, bit in enumerate(column))
+
+
+class Memories:
+    """SRAM macros cut out of the netlist, modelled per machine.
+
+    The spec names each macro's ports: chip enable, write enable, address and write data are
+    outputs of the netlist, the read data an input. A read returns the row in the cycle after
+    the access, and a write or an idle cycle leaves the read data undefined. The fault-free
+    contents are rebuilt from the writes in the trace, and every fault-free read must return
+    what the trace recorded. A row read before any write takes the recorded value as its initial
+    content. A faulty machine that accesses a macro differently keeps the rows where its contents
+    differ, and a read of its own gets its own data in the next cycle; in every other cycle a
+    machine sees the recorded read data.
+    """
+
+    def __init__(self, engine, entries):
+        self.engine = engine
+        self.macros = []
+        for entry in entries:
+            macro = {"name": entry["name"]}
+            for key in ("ce", "we", "addr", "wdata"):
+                macro[key] = np.array(engine.rows_of(entry[key]), dtype=np.int64)
+            in_rows = {(name, bit): k for k, (_, name, bit) in enumerate(engine.in_cols)}
+            rdata = [in_rows.get(key) for key in port_bits(entry["rdata"], engine.widths)]
+            if None in rdata:
+                fail(f"{entry['rdata']} is not an input of the netlist")
+            macro["rdata"] = np.array(rdata, dtype=np.int64)
+            macro["access"] = np.concatenate([macro[key] for key in ("ce", "we", "addr", "wdata")])
+            self.macros.append(macro)
+        self.initial = [self.replay(macro) for macro in self.macros]
+
+    def good_access(self, macro, cycle):
+        values = self.engine.out_values[cycle]
+        ce = bool(values[macro["ce"][0]])
+        we = bool(values[macro["we"][0]])
+        return ce, we, bits_value(values[macro["addr"]]), bits_value(values[macro["wdata"]])
+
+    def recorded(self, macro, cycle):
+        return bits_value(self.engine.in_values[cycle][macro["rdata"]])
+
+    def replay(self, macro):
+        """Initial contents of the rows read before they are written, checking every fault-free read."""
+        engine = self.engine
+        contents = {}
+        initial = {}
+        for cycle in range(engine.first_cycle, engine.cycles - 1):
+            ce, we, address, data = self.good_access(macro, cycle)
+            if not ce:
+                continue
+            if we:
+                contents[address] = data
+                continue
+            value = self.recorded(macro, cycle + 1)
+            if address not in contents:
+                initial[address] = contents[address] = value
+            elif contents[address] != value:
+                fail(f"{macro['name']}: the read of row {address} at cycle {cycle} returned {value:x} in the "
+                     f"trace, but the trace wrote {contents[address]:x} there")
+        return initial
+
+    def start(self):
+        self.contents = [dict(initial) for initial in self.initial]
+        self.own = [dict() for _ in self.macros]
+        self.pending = []
+
+    def step(self, cycle, outputs, watched, track):
+        """Updates the contents after cycle and returns the per-machine read data of the next one."""
+        if cycle < self.engine.first_cycle:
+            return []
+        good_bytes = (outputs[:, 0] & 1).astype(np.uint8) * np.uint8(255)
+        overrides = []
+        for index, macro in enumerate(self.macros):
+            contents = self.contents[index]
+            own = self.own[index]
+            rows = macro["access"]
+            deviate = np.bitwise_or.reduce(outputs[rows] ^ good_bytes[rows, None], axis=0) & watched
+            deviate[0] &= 0xFE
+            machines = set(track.machines(deviate).tolist()) | {m for m in own if track.is_watched(m)}
+            ce, we, address, data = self.good_access(macro, cycle)
+            good_write = ce and we
+            for machine in machines:
+                byte, bit = machine >> 3, machine & 7
+                mine = (outputs[rows, byte] >> bit) & 1
+                m_ce, m_we = bool(mine[0]), bool(mine[1])
+                m_address = bits_value(mine[2:2 + len(macro["addr"])])
+                m_data = bits_value(mine[2 + len(macro["addr"]):])
+                rows_own = own.setdefault(machine, {})
+                if m_ce and not m_we:
+                    value = rows_own.get(m_address, contents.get(m_address))
+                    if value is not None:
+                        overrides.append((machine, index, value))
+                if good_write and not (m_ce and m_we and m_address == address):
+                    rows_own.setdefault(address, contents.get(address))
+                if m_ce and m_we:
+                    rows_own[m_address] = m_data
+            if good_write:
+                contents[address] = data
+            for machine in machines:
+                rows_own = own.get(machine, {})
+                for row in [row for row, value in rows_own.items() if value == contents.get(row)]:
+                    del rows_own[row]
+                if not rows_own:
+                    own.pop(machine, None)
+        return overrides
+
+    def apply(self, logic, in_index, overrides):
+        """Sets the read data inputs of single machines."""
+        view = logic.s[0, :, 0, :].view(np.uint8)
+        for machine, index, value in overrides:
+            byte, mask = machine >> 3, np.uint8(1 << (machine & 7))
+            for position, row in enumerate(self.macros[index]["rdata"]):
+                line = in_index[row]
+                if (value >> position) & 1:
+                    view[line, byte] |= mask
+                else:
+                    view[line, byte] &= ~mask
+
+
 class Tracker:
     """Corruptions and alarms of the machines of one batch, as bit masks and per-machine cycles."""
 
@@ -993,7 +1276,7 @@ class Tracker:
         self.total = machines
         self.corrupted = np.zeros(nbytes, dtype=np.uint8)
         self.group_hit = [np.zeros(nbytes, dtype=np.uint8) for _ in engine.groups]
-        self.alarmed = {lead: np.zeros(nbytes, dtype=np.uint8) for lead in engine.leads}
+        self.source_alarm = np.full((len(engine.sources), machines), INFINITE, dtype=np.int64)
         self.first_corrupt = np.full(machines, -1, dtype=np.int64)
         self.first_port = [""] * machines
         self.earliest_consume = np.full(machines, INFINITE, dtype=np.int64)
@@ -1017,17 +1300,22 @@ class Tracker:
     def machines(self, mask):
         return np.flatnonzero(np.unpackbits(mask, bitorder="little")[:self.total])
 
+    def is_watched(self, machine):
+        return bool((self.watched[machine >> 3] >> (machine & 7)) & 1)
+
     def cycle(self, cycle, outputs):
         engine = self.engine
-        good = engine.out_values[cycle]
+        # The reference is machine 0, which has the faulty machines' own initial state. It equals
+        # the trace wherever the trace is compared.
+        good = outputs[:, 0] & 1
         good_bytes = good.astype(np.uint8) * np.uint8(255)
         differ = outputs ^ good_bytes[:, None]
         fresh_all = np.zeros_like(self.corrupted)
         for index, group in enumerate(engine.groups):
             hit = np.bitwise_or.reduce(differ[group["rows"]], axis=0)
             if group["valid"] is not None:
-                valid_faulty = outputs[group["valid"]]
-                hit = (~valid_faulty | hit) if good[group["valid"]] else valid_faulty
+                valid_faulty = np.bitwise_and.reduce(outputs[group["valid"]], axis=0)
+                hit = (~valid_faulty | hit) if good[group["valid"]].all() else valid_faulty
             new = hit & ~self.group_hit[index] & self.watched
             if not new.any():
                 continue
@@ -1043,22 +1331,39 @@ class Tracker:
         self.corrupted |= fresh_all
 
         # An alarm at this cycle stops a consume at cycle + lead or later
-        by_lead = {lead: np.zeros_like(self.corrupted) for lead in engine.leads}
-        if len(engine.alarm_rows):
-            by_lead[engine.alarm_lead] |= np.bitwise_or.reduce(
-                outputs[engine.alarm_rows] & ~good_bytes[engine.alarm_rows, None], axis=0)
+        raised = []
+        for source, rows, lead in engine.alarms:
+            raised.append((engine.sources.index(source), lead,
+                           np.bitwise_or.reduce(outputs[rows] & ~good_bytes[rows, None], axis=0)))
+        if engine.alarm_chains:
+            # Alarms of one chain only, while the other chain has an operation in flight
+            plain = np.zeros_like(self.corrupted)
+            named = [np.zeros_like(self.corrupted), np.zeros_like(self.corrupted)]
+            chained = {index for index, _, _ in engine.alarm_chains}
+            for index, (_, _, alarm) in enumerate(raised):
+                if index not in chained:
+                    plain |= alarm
+            for index, one, chain in engine.alarm_chains:
+                alarm = raised[index][2]
+                plain |= alarm & ~outputs[one]
+                named[1] |= alarm & outputs[chain]
+                named[0] |= alarm & ~outputs[chain]
+            single = ~plain & (named[0] ^ named[1])
+            held = single & ((named[0] & engine.other_busy[cycle, 0]) | (named[1] & engine.other_busy[cycle, 1]))
+            if held.any():
+                raised = [(source, lead, alarm & ~held) for source, lead, alarm in raised]
         for rows, valid, odd, lead, unless in engine.parity:
             bad = np.bitwise_xor.reduce(outputs[rows], axis=0) ^ np.uint8(odd)
             if valid is not None:
                 bad &= outputs[valid]
             if unless is not None:
                 bad &= ~outputs[unless]
-            by_lead[lead] |= bad
-        for lead, alarm in by_lead.items():
-            new_alarm = alarm & ~self.alarmed[lead] & self.watched
+            raised.append((engine.sources.index("parity"), lead, bad))
+        for source, lead, alarm in raised:
+            new_alarm = alarm & self.watched
             if new_alarm.any():
-                self.alarmed[lead] |= new_alarm
                 machines = self.machines(new_alarm)
+                self.source_alarm[source, machines] = np.minimum(self.source_alarm[source, machines], cycle + lead)
                 self.first_alarm[machines] = np.minimum(self.first_alarm[machines], cycle + lead)
 
         # Finished machines: missed, or the first alarm has taken effect
@@ -1175,10 +1480,10 @@ def load_results(args, inputs):
     if lines and lines[0] == f"# {key}":
         for line in lines[1:]:
             fields = line.split("\t")
-            if len(fields) != 6:
+            if len(fields) != 7:
                 continue
             site, value, first_corrupt, consume, alarm = (int(field) for field in fields[:5])
-            results[(site, value)] = (first_corrupt, fields[5], consume, alarm)
+            results[(site, value)] = (first_corrupt, fields[5], consume, alarm, fields[6])
     elif args.report_only:
         fail(f"{args.results} holds no results of this netlist, trace, spec and engine")
     else:
@@ -1191,8 +1496,8 @@ def save_results(args, stored):
     if not args.results:
         return
     with open(args.results, "a") as handle:
-        for (site, value), (first_corrupt, port, consume, alarm) in stored.items():
-            handle.write(f"{site}\t{value}\t{first_corrupt}\t{consume}\t{alarm}\t{port}\n")
+        for (site, value), (first_corrupt, port, consume, alarm, sources) in stored.items():
+            handle.write(f"{site}\t{value}\t{first_corrupt}\t{consume}\t{alarm}\t{port}\t{sources}\n")
 
 
 def run_campaign(args, unit, faults, evict, results, started):
@@ -1220,7 +1525,10 @@ def run_campaign(args, unit, faults, evict, results, started):
 
 
 def store(faults, outcome, results):
-    first_corrupt, first_port, earliest_consume, first_alarm, mismatch, deferred = outcome
+    """Per fault: first corruption, its port, consume and alarm cycles, and the alarm sources. The
+    sources of a corrupting fault are those whose alarm came in time for the consume, and of any
+    other fault those whose alarm came first."""
+    first_corrupt, first_port, earliest_consume, first_alarm, mismatch, deferred, source_alarm = outcome
     if mismatch:
         fail(mismatch)
     set_aside = []
@@ -1228,27 +1536,37 @@ def store(faults, outcome, results):
         if deferred[machine]:
             set_aside.append(fault)
             continue
+        limit = earliest_consume[machine] if first_corrupt[machine] >= 0 else first_alarm[machine]
+        sources = ",".join(ENGINE.sources[k] for k in range(len(ENGINE.sources))
+                           if source_alarm[k, machine] <= limit and source_alarm[k, machine] < INFINITE)
         results[fault] = (int(first_corrupt[machine]), first_port[machine], int(earliest_consume[machine]),
-                          int(first_alarm[machine]))
+                          int(first_alarm[machine]), sources or "-")
     return set_aside
 
 
 def write_report(args, engine, unit, faults, collapsed, results, elapsed, planned):
     counts = {"detected": 0, "missed": 0, "no effect": 0, "alarm only": 0}
     misses = []
+    by_sources = {}
     for fault in faults:
-        first_corrupt, port, consume, alarm = results[fault]
+        first_corrupt, port, consume, alarm, sources = results[fault]
         verdict = classify(first_corrupt, consume, alarm)
         counts[verdict] += 1
+        if verdict in ("detected", "alarm only"):
+            key = (verdict, sources)
+            by_sources[key] = by_sources.get(key, 0) + 1
         if verdict == "missed":
             site, value = fault
-            misses.append((engine.site_names[site], value, first_corrupt, port,
+            misses.append((engine.site_places[site], engine.site_names[site], value, first_corrupt, port,
                            consume, alarm if alarm < INFINITE else None))
     unobservable = sum(1 for site, _ in faults if engine.site_op[site] < 0)
     judged = counts["detected"] + counts["missed"]
     coverage = 100.0 * counts["detected"] / judged if judged else 0.0
+    own = engine.spec.get("own_source", unit)
+    own_count = sum(number for (verdict, sources), number in by_sources.items()
+                    if verdict == "detected" and own in sources.split(","))
     lines = [
-        f"unit {unit}",
+        f"unit {unit}" + (f", faults in {' '.join(engine.scope)}" if engine.scope else ""),
         f"netlist {os.path.basename(args.netlist)}",
         f"trace cycles {engine.cycles}, checked from cycle {engine.first_cycle}",
         f"faults before collapsing {engine.faults_uncollapsed}",
@@ -1260,14 +1578,40 @@ def write_report(args, engine, unit, faults, collapsed, results, elapsed, planne
         f"no effect {counts['no effect']} ({unobservable} of them on pins with no path to an output or flop)",
         f"alarm only {counts['alarm only']}",
         f"coverage {coverage:.2f}% (target {args.target:.2f}%)",
-        f"run time {elapsed:.0f} s",
-        "",
-        "misses (cell/pin, stuck value, first corrupted cycle and port, consumed at, first alarm in time for)",
     ]
-    for names, value, cycle, port, consume, alarm in sorted(misses, key=lambda m: (m[0][0], m[1])):
+    if len(engine.sources) > 1:
+        own_share = 100.0 * own_count / judged if judged else 0.0
+        lines.append(f"coverage by the alarms of {own} alone {own_share:.2f}% ({own_count} faults)")
+        lines += ["", "faults by alarm source: detected (alarm in time for the consume), of them by this source "
+                  "alone, and alarm only (first alarm before any corruption); one fault can count under several"]
+        for source in engine.sources:
+            counted = {verdict: sum(count for (kind, sources), count in by_sources.items()
+                                    if kind == verdict and source in sources.split(","))
+                       for verdict in ("detected", "alarm only")}
+            alone = by_sources.get(("detected", source), 0)
+            lines.append(f"  {source:<12} detected {counted['detected']:>7}, alone {alone:>7}, "
+                         f"alarm only {counted['alarm only']:>7}")
+    lines += [f"run time {elapsed:.0f} s", ""]
+
+    for title, key in (("misses by place (the register of the faulty pin, or the first register or output "
+                        "that it drives)", 0), ("misses by the first result they corrupt", 1)):
+        places = {}
+        for miss in misses:
+            place = miss[0] if key == 0 else register_of(miss[4])
+            places[place] = places.get(place, 0) + 1
+        lines.append(title)
+        for place, number in sorted(places.items(), key=lambda item: (-item[1], item[0])):
+            lines.append(f"  {number:>7}  {place}")
+        if not places:
+            lines.append("  none")
+        lines.append("")
+    lines.append("misses by place (cell/pin, stuck value, first corrupted cycle and port, consumed at, "
+                 "first alarm in time for)")
+    for place, names, value, cycle, port, consume, alarm in sorted(misses, key=lambda m: (m[0], m[1][0], m[2])):
         alarm_text = f"first alarm in time for cycle {alarm}" if alarm is not None else "no alarm"
         consume_text = f"consumed at {consume}" if consume < engine.cycles else "never consumed"
-        lines.append(f"  {' = '.join(names)} stuck-at-{value}: cycle {cycle} {port}, {consume_text}, {alarm_text}")
+        lines.append(f"  {place}: {' = '.join(names)} stuck-at-{value}: cycle {cycle} {port}, {consume_text}, "
+                     f"{alarm_text}")
     if not misses:
         lines.append("  none")
     text = "\n".join(lines) + "\n"
