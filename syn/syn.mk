@@ -1,5 +1,5 @@
 # Synthesis, pre-placement timing and the netlist check (make synth, synth-reduced, synth-pe,
-# synth-fadd)
+# synth-fadd, synth-fadd-detect)
 
 SYN_RTL := $(abspath rtl)
 SYN_WORK := $(abspath $(BUILD))/syn
@@ -16,7 +16,7 @@ SYN_KEEP = $(shell awk '$$1 == "keep" {print $$2}' $(SYN_TABLE))
 
 SYN_REDUCED_DEFINES = $(patsubst +define+%,-D %,$(shell grep -E '^\+define\+' rtl/lkb_reduced.f))
 
-.PHONY: synth synth-pe synth-reduced synth-fadd
+.PHONY: synth synth-pe synth-reduced synth-fadd synth-fadd-detect
 
 synth: SYN_DESIGN = lkb_top
 synth: SYN_FILES = $(SYN_TOP_FILES)
@@ -33,9 +33,14 @@ synth-fadd: SYN_DESIGN = lkb_fadd
 synth-fadd: SYN_FILES = $(SYN_TOP_FILES)
 synth-fadd: SYN_SDC = $(abspath syn/constraint.sdc)
 
+# lkb_fadd with lkb_opmem and lkb_resid, for the detection-coverage run only
+synth-fadd-detect: SYN_DESIGN = lkb_fadd_detect
+synth-fadd-detect: SYN_FILES = $(SYN_TOP_FILES) $(abspath dv/detect/lkb_fadd_detect.v)
+synth-fadd-detect: SYN_SDC = $(abspath syn/constraint.sdc)
+
 # Every run starts from a clean work folder, because the flow does not see
 # changes to the keep list. The netlist check runs even when timing fails.
-synth synth-pe synth-reduced synth-fadd:
+synth synth-pe synth-reduced synth-fadd synth-fadd-detect:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	rm -rf $(SYN_WORK)/$(SYN_DESIGN)
 	mkdir -p $(SYN_WORK)/$(SYN_DESIGN)

@@ -23,7 +23,8 @@ $(DETECT_MODEL): $(TOP_PE_LIB) $(TOP_TB_DEPS) $(DETECT_REC_SRC)
 
 # $(1) unit, $(2) module, $(3) synthesis target. The unit fragment gives the rule of
 # $(DETECT_DIR)/$(1).trace, and the spec is dv/detect/$(1).json. A stopped detect-$(1) resumes
-# from $(DETECT_DIR)/$(1).results.
+# from $(DETECT_DIR)/$(1).results. A fragment may also set DETECT_DEPS_$(1) (more sources of
+# the netlist) and DETECT_CUT_$(1) (a Yosys Tcl script run on the flat netlist).
 #
 # The netlist keeps the hierarchy of the duplicates, so it is flattened first, with no
 # optimisation pass, because kyupy reads flat structural Verilog only.
@@ -31,14 +32,15 @@ define detect_unit
 DETECT_UNITS += $(1)
 DETECT_NETLIST_$(1) := $$(abspath $$(BUILD))/syn/$(2)/results/asap7/$(2)/base/1_2_yosys.v
 
-$$(DETECT_NETLIST_$(1)): $$(TOP_RTL_DEPS) $$(wildcard syn/*)
+$$(DETECT_NETLIST_$(1)): $$(TOP_RTL_DEPS) $$(wildcard syn/*) $$(DETECT_DEPS_$(1))
 	$$(MAKE) $(3) || test -s $$@
 
-$$(DETECT_DIR)/$(1)_flat.v: $$(DETECT_NETLIST_$(1))
+$$(DETECT_DIR)/$(1)_flat.v: $$(DETECT_NETLIST_$(1)) $$(DETECT_CUT_$(1))
 	@mkdir -p $$(@D)
-	{ $$(foreach lib,$$(DETECT_LIBS),echo "read_liberty -lib $$(lib)";) \
+	{ $$(foreach lib,$$(SYN_WC_LIBS),echo "read_liberty -lib $$(lib)";) \
 	  echo "read_verilog $$<"; echo "hierarchy -top $(2)"; \
 	  echo "setattr -mod -unset keep_hierarchy *"; echo "flatten"; echo "hierarchy -top $(2)"; \
+	  $$(if $$(DETECT_CUT_$(1)),echo "tcl $$(abspath $$(DETECT_CUT_$(1)))";) \
 	  echo "write_verilog -noattr $$@"; } > $$(DETECT_DIR)/$(1)_flat.ys
 	$$(YOSYS) -q -l $$(DETECT_DIR)/$(1)_flat.log $$(DETECT_DIR)/$(1)_flat.ys
 

@@ -1,11 +1,15 @@
-# Detection coverage of lkb_fadd (make detect-fadd, detect-sample-fadd)
+# Detection coverage of lkb_fadd with the units that check its results (make detect-fadd,
+# detect-sample-fadd)
 
 DETECT_FADD_SEED ?= 1
 
 # Every opcode that MONTMUL, MODEXP and RSA_CRT jobs issue to lkb_fadd
 DETECT_FADD_OPCODES := MM PROD PRODNT ADD CMP DBL CANON COPY NINV MSUB NORM POW2
 
-$(eval $(call detect_unit,fadd,lkb_fadd,synth-fadd))
+DETECT_DEPS_fadd := dv/detect/lkb_fadd_detect.v
+DETECT_CUT_fadd := dv/detect/fadd_cut.tcl
+
+$(eval $(call detect_unit,fadd,lkb_fadd_detect,synth-fadd-detect))
 
 # The trace counts only when its test passes and it has every opcode
 $(DETECT_DIR)/fadd.trace: $(DETECT_MODEL)

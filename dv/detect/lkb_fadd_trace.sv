@@ -1,44 +1,23 @@
-// Port trace of lkb_fadd for the detection-coverage run
+// Port trace of lkb_fadd_detect (lkb_fadd, lkb_opmem and lkb_resid) for the detection-coverage run
 
 `include "lkb_defs.vh"
 
+// Every column goes through one 512-bit argument, so narrower ones are widened on purpose
+/* verilator lint_off WIDTHEXPAND */
 module lkb_fadd_trace (
-    input wire clk,
-    input wire rst_n,
-
-    input wire                      op_issue,
-    input wire [     `LKB_OP_W-1:0] op_desc,
-    input wire                      ready,
-    input wire                      flush,
-    input wire                      idle,
-    input wire [               2:0] rd_req,
-    input wire [ 3*`LKB_BANK_W-1:0] rd_bank,
-    input wire [  3*`LKB_ROW_W-1:0] rd_row,
-    input wire [ 3*`LKB_SIDE_W-1:0] rd_side,
-    input wire [               2:0] rd_valid,
-    input wire [3*`LKB_DWORD_W-1:0] rd_data,
-    input wire                      wr_req,
-    input wire [   `LKB_BANK_W-1:0] wr_bank,
-    input wire [    `LKB_ROW_W-1:0] wr_row,
-    input wire [  `LKB_DWORD_W-1:0] wr_data,
-    input wire [   `LKB_SIDE_W-1:0] wr_side,
-    input wire                      res_valid,
-    input wire [    `LKB_CSW_W-1:0] res_word,
-    input wire                      res_chain,
-    input wire                      res_first,
-    input wire                      res_last,
-    input wire                      done,
-    input wire                      done_chain,
-    input wire                      flag_lt,
-    input wire                      flag_eq,
-    input wire                      flag_neg,
-    input wire                      vec_branch,
-    input wire [    `LKB_RES_W-1:0] vec_high,
-    input wire                      alarm_valid,
-    input wire [  `LKB_ALARM_W-1:0] alarm,
-    input wire                      alarm_one,
-    input wire                      op_commit
+    input logic clk
 );
+  localparam int WIDEST = 512;
+  localparam int NUM_MACROS = 2 * `LKB_NUM_BANKS;
+
+  `define LKB_TRACE_TOP lkb_tb_top.dut
+
+  typedef struct {
+    string kind;
+    string name;
+    int width;
+    logic [WIDEST-1:0] value;
+  } column_t;
 
   int fd = 0;
   longint unsigned cycles = 0;
@@ -46,6 +25,7 @@ module lkb_fadd_trace (
   int unsigned taken[16];
   string path;
   string held = "";
+  column_t columns[$];
   string names[16] = '{
       "NOP",
       "MM",
@@ -65,43 +45,131 @@ module lkb_fadd_trace (
       "15"
   };
 
-  // One header line per column, in line order
+  // Macro ports, where the netlist is cut from the SRAM
+  logic [NUM_MACROS-1:0] ram_ce;
+  logic [NUM_MACROS-1:0] ram_we;
+  logic [`LKB_ROW_W-1:0] ram_addr[NUM_MACROS];
+  logic [`LKB_CODE_W-1:0] ram_wdata[NUM_MACROS];
+  logic [`LKB_CODE_W-1:0] ram_rdata[NUM_MACROS];
+
+  for (genvar bank = 0; bank < `LKB_NUM_BANKS; bank++) begin : g_bank
+    for (genvar word = 0; word < 2; word++) begin : g_word
+      assign ram_ce[2*bank+word] = `LKB_TRACE_TOP.u_opmem.g_bank[bank].u_bank.g_word[word].u_ram.ce;
+      assign ram_we[2*bank+word] = `LKB_TRACE_TOP.u_opmem.g_bank[bank].u_bank.g_word[word].u_ram.we;
+      assign ram_addr[2*bank+word] = `LKB_TRACE_TOP.u_opmem.g_bank[bank].u_bank.g_word[word].u_ram.addr;
+      assign ram_wdata[2*bank+word] = `LKB_TRACE_TOP.u_opmem.g_bank[bank].u_bank.g_word[word].u_ram.wdata;
+      assign ram_rdata[2*bank+word] = `LKB_TRACE_TOP.u_opmem.g_bank[bank].u_bank.g_word[word].u_ram.rdata;
+    end
+  end
+
+  function automatic void add(string kind, string name, int width, logic [WIDEST-1:0] value);
+    column_t column;
+    column.kind  = kind;
+    column.name  = name;
+    column.width = width;
+    column.value = value;
+    columns.push_back(column);
+  endfunction
+
+  function automatic string macro(int index, string port);
+    return $sformatf("bank%0d_word%0d_%s", index / 2, index % 2, port);
+  endfunction
+
+  // Every column in header order: wrapper inputs, macro read data, wrapper outputs, macro
+  // inputs, marks
+  function automatic void sample ();
+    columns.delete();
+    add("in", "rst_n", 1, `LKB_TRACE_TOP.rst_n);
+    add("in", "op_issue", 1, `LKB_TRACE_TOP.op_issue);
+    add("in", "op_desc", `LKB_OP_W, `LKB_TRACE_TOP.op_desc);
+    add("in", "flush", 1, `LKB_TRACE_TOP.dp_flush);
+    add("in", "tags_clear", 1, `LKB_TRACE_TOP.tags_clear);
+    add("in", "commit", 1, `LKB_TRACE_TOP.op_commit);
+    add("in", "commit_chain", 1, `LKB_TRACE_TOP.commit_chain);
+    add("in", "res_valid", 1, `LKB_TRACE_TOP.res_valid);
+    add("in", "res_word", `LKB_CSW_W, `LKB_TRACE_TOP.res_word);
+    add("in", "res_chain", 1, `LKB_TRACE_TOP.res_chain);
+    add("in", "res_first", 1, `LKB_TRACE_TOP.res_first);
+    add("in", "res_last", 1, `LKB_TRACE_TOP.res_last);
+    add("in", "q_valid", 1, `LKB_TRACE_TOP.q_valid);
+    add("in", "q_data", `LKB_WORD_W, `LKB_TRACE_TOP.q_data);
+    add("in", "q_chain", 1, `LKB_TRACE_TOP.q_chain);
+    add("in", "qf_valid", 1, `LKB_TRACE_TOP.qf_valid);
+    add("in", "qf_data", `LKB_WORD_W, `LKB_TRACE_TOP.qf_data);
+    add("in", "qf_chain", 1, `LKB_TRACE_TOP.qf_chain);
+    add("in", "arr_rd_req", 4, `LKB_TRACE_TOP.arr_rd_req);
+    add("in", "arr_rd_bank", 4 * `LKB_BANK_W, `LKB_TRACE_TOP.arr_rd_bank);
+    add("in", "arr_rd_row", 4 * `LKB_ROW_W, `LKB_TRACE_TOP.arr_rd_row);
+    add("in", "arr_rd_side", 4 * `LKB_SIDE_W, `LKB_TRACE_TOP.arr_rd_side);
+    add("in", "seq_rd_req", 1, `LKB_TRACE_TOP.seq_rd_req);
+    add("in", "seq_rd_bank", `LKB_BANK_W, `LKB_TRACE_TOP.seq_rd_bank);
+    add("in", "seq_rd_row", `LKB_ROW_W, `LKB_TRACE_TOP.seq_rd_row);
+    add("in", "seq_rd_side", `LKB_SIDE_W, `LKB_TRACE_TOP.seq_rd_side);
+    add("in", "host_req", 1, `LKB_TRACE_TOP.host_req);
+    add("in", "host_we", 1, `LKB_TRACE_TOP.host_we);
+    add("in", "host_row", `LKB_ROW_W, `LKB_TRACE_TOP.host_row);
+    add("in", "host_wdata", `LKB_DWORD_W, `LKB_TRACE_TOP.host_wdata);
+    add("in", "clr_req", 1, `LKB_TRACE_TOP.clr_req);
+    add("in", "clr_bank", `LKB_BANK_W, `LKB_TRACE_TOP.clr_bank);
+    add("in", "clr_row", `LKB_ROW_W, `LKB_TRACE_TOP.clr_row);
+    add("in", "clr_rows", `LKB_LEN_W, `LKB_TRACE_TOP.clr_rows);
+    add("in", "sweep_req", 1, `LKB_TRACE_TOP.sweep_req);
+    for (int index = 0; index < NUM_MACROS; index++) begin
+      add("in", macro(index, "rdata"), `LKB_CODE_W, ram_rdata[index]);
+    end
+
+    add("out", "arr_rd_valid", 4, `LKB_TRACE_TOP.rd_valid[3:0]);
+    add("out", "arr_rd_data", 4 * `LKB_DWORD_W, `LKB_TRACE_TOP.rd_data[4*`LKB_DWORD_W-1:0]);
+    add("out", "arr_rd_side_out", 4 * `LKB_SIDE_W, `LKB_TRACE_TOP.rd_side_out[4*`LKB_SIDE_W-1:0]);
+    add("out", "seq_rd_valid", 1, `LKB_TRACE_TOP.rd_valid[`LKB_RD_SEQ_E]);
+    add("out", "seq_rd_data", `LKB_DWORD_W,
+        `LKB_TRACE_TOP.rd_data[`LKB_RD_SEQ_E*`LKB_DWORD_W+:`LKB_DWORD_W]);
+    add("out", "host_gnt", 1, `LKB_TRACE_TOP.host_gnt);
+    add("out", "host_rvalid", 1, `LKB_TRACE_TOP.host_rvalid);
+    add("out", "host_rdata", `LKB_DWORD_W, `LKB_TRACE_TOP.host_rdata);
+    add("out", "host_rerr", 1, `LKB_TRACE_TOP.host_rerr);
+    add("out", "clr_busy", 1, `LKB_TRACE_TOP.clr_busy);
+    add("out", "sweep_busy", 1, `LKB_TRACE_TOP.sweep_busy);
+    add("out", "ecc_corr_count", `LKB_CYC_W, `LKB_TRACE_TOP.ecc_corr_count);
+    add("out", "ecc_uncorr_count", `LKB_CYC_W, `LKB_TRACE_TOP.ecc_uncorr_count);
+    add("out", "fadd_ready", 1, `LKB_TRACE_TOP.fadd_ready);
+    add("out", "fadd_idle", 1, `LKB_TRACE_TOP.fadd_idle);
+    add("out", "fadd_done", 1, `LKB_TRACE_TOP.fadd_done);
+    add("out", "fadd_done_chain", 1, `LKB_TRACE_TOP.fadd_done_chain);
+    add("out", "flag_lt", 1, `LKB_TRACE_TOP.flag_lt);
+    add("out", "flag_eq", 1, `LKB_TRACE_TOP.flag_eq);
+    add("out", "flag_neg", 1, `LKB_TRACE_TOP.flag_neg);
+    add("out", "resid_idle", 1, `LKB_TRACE_TOP.resid_idle);
+    add("out", "ctx_res_b", 2 * `LKB_RES_W, `LKB_TRACE_TOP.ctx_res_b);
+    add("out", "ctx_res_nt", 2 * `LKB_RES_W, `LKB_TRACE_TOP.ctx_res_nt);
+    add("out", "op_end", 1, `LKB_TRACE_TOP.op_end);
+    add("out", "op_end_chain", 1, `LKB_TRACE_TOP.op_end_chain);
+    add("out", "op_end_ok", 1, `LKB_TRACE_TOP.op_end_ok);
+    add("out", "fadd_alarm_valid", 1, `LKB_TRACE_TOP.fadd_alarm_valid);
+    add("out", "fadd_alarm", `LKB_ALARM_W, `LKB_TRACE_TOP.fadd_alarm);
+    add("out", "fadd_alarm_one", 1, `LKB_TRACE_TOP.fadd_alarm_one);
+    add("out", "resid_alarm_valid", 1, `LKB_TRACE_TOP.resid_alarm_valid);
+    add("out", "resid_alarm", `LKB_ALARM_W, `LKB_TRACE_TOP.resid_alarm);
+    add("out", "resid_alarm_one", 1, `LKB_TRACE_TOP.resid_alarm_one);
+    add("out", "mem_alarm_valid", 1, `LKB_TRACE_TOP.mem_alarm_valid);
+    add("out", "mem_alarm", `LKB_ALARM_W, `LKB_TRACE_TOP.mem_alarm);
+    for (int index = 0; index < NUM_MACROS; index++) begin
+      add("out", macro(index, "ce"), 1, ram_ce[index]);
+      add("out", macro(index, "we"), 1, ram_we[index]);
+      add("out", macro(index, "addr"), `LKB_ROW_W, ram_addr[index]);
+      add("out", macro(index, "wdata"), `LKB_CODE_W, ram_wdata[index]);
+    end
+  endfunction
+
   initial begin
     if ($value$plusargs("FADD_TRACE=%s", path)) begin
       fd = $fopen(path, "w");
       if (fd == 0) $fatal(1, "cannot open the lkb_fadd trace %s", path);
-      $fwrite(fd, "# in rst_n 1\n");
-      $fwrite(fd, "# in op_issue 1\n");
-      $fwrite(fd, "# in op_desc %0d\n", `LKB_OP_W);
-      $fwrite(fd, "# in flush 1\n");
-      $fwrite(fd, "# in rd_valid 3\n");
-      $fwrite(fd, "# in rd_data %0d\n", 3 * `LKB_DWORD_W);
-      $fwrite(fd, "# in res_valid 1\n");
-      $fwrite(fd, "# in res_word %0d\n", `LKB_CSW_W);
-      $fwrite(fd, "# in res_chain 1\n");
-      $fwrite(fd, "# in res_first 1\n");
-      $fwrite(fd, "# in res_last 1\n");
-      $fwrite(fd, "# out ready 1\n");
-      $fwrite(fd, "# out idle 1\n");
-      $fwrite(fd, "# out rd_req 3\n");
-      $fwrite(fd, "# out rd_bank %0d\n", 3 * `LKB_BANK_W);
-      $fwrite(fd, "# out rd_row %0d\n", 3 * `LKB_ROW_W);
-      $fwrite(fd, "# out rd_side %0d\n", 3 * `LKB_SIDE_W);
-      $fwrite(fd, "# out wr_req 1\n");
-      $fwrite(fd, "# out wr_bank %0d\n", `LKB_BANK_W);
-      $fwrite(fd, "# out wr_row %0d\n", `LKB_ROW_W);
-      $fwrite(fd, "# out wr_data %0d\n", `LKB_DWORD_W);
-      $fwrite(fd, "# out wr_side %0d\n", `LKB_SIDE_W);
-      $fwrite(fd, "# out done 1\n");
-      $fwrite(fd, "# out done_chain 1\n");
-      $fwrite(fd, "# out flag_lt 1\n");
-      $fwrite(fd, "# out flag_eq 1\n");
-      $fwrite(fd, "# out flag_neg 1\n");
-      $fwrite(fd, "# out vec_branch 1\n");
-      $fwrite(fd, "# out vec_high %0d\n", `LKB_RES_W);
-      $fwrite(fd, "# out alarm_valid 1\n");
-      $fwrite(fd, "# out alarm %0d\n", `LKB_ALARM_W);
-      $fwrite(fd, "# out alarm_one 1\n");
+      sample ();
+      foreach (columns[index]) begin
+        $fwrite(fd, "# %s %s %0d\n", columns[index].kind, columns[index].name,
+                columns[index].width);
+      end
       $fwrite(fd, "# mark op_commit\n");
       $fwrite(fd, "# mark op_commit_next\n");
     end
@@ -113,54 +181,22 @@ module lkb_fadd_trace (
   // is dropped.
   always @(posedge clk) begin
     if (fd != 0) begin
-      if (held != "") $fwrite(fd, "%s %h\n", held, op_commit);
-      held = {
-        $sformatf(
-            "%h %h %h %h %h %h %h %h %h %h %h ",
-            rst_n,
-            op_issue,
-            op_desc,
-            flush,
-            rd_valid,
-            rd_data,
-            res_valid,
-            res_word,
-            res_chain,
-            res_first,
-            res_last
-        ),
-        $sformatf(
-            "%h %h %h %h %h %h %h %h %h %h %h ",
-            ready,
-            idle,
-            rd_req,
-            rd_bank,
-            rd_row,
-            rd_side,
-            wr_req,
-            wr_bank,
-            wr_row,
-            wr_data,
-            wr_side
-        ),
-        $sformatf(
-            "%h %h %h %h %h %h %h %h %h %h %h",
-            done,
-            done_chain,
-            flag_lt,
-            flag_eq,
-            flag_neg,
-            vec_branch,
-            vec_high,
-            alarm_valid,
-            alarm,
-            alarm_one,
-            op_commit
-        )
-      };
+      string line;
+      if (held != "") $fwrite(fd, "%s %h\n", held, `LKB_TRACE_TOP.op_commit);
+      sample ();
+      line = "";
+      foreach (columns[index]) begin
+        logic [WIDEST-1:0] mask;
+        mask = (WIDEST)'(1) << columns[index].width;
+        mask = mask - 1'b1;
+        line = {line, $sformatf("%0h ", columns[index].value & mask)};
+      end
+      held = {line, $sformatf("%h", `LKB_TRACE_TOP.op_commit)};
       cycles <= cycles + 1;
-      if (rst_n && alarm_valid) alarms <= alarms + 1;
-      if (rst_n && op_issue) taken[op_desc[`LKB_OP_CODE]] <= taken[op_desc[`LKB_OP_CODE]] + 1;
+      if (`LKB_TRACE_TOP.rst_n && `LKB_TRACE_TOP.fadd_alarm_valid) alarms <= alarms + 1;
+      if (`LKB_TRACE_TOP.rst_n && `LKB_TRACE_TOP.op_issue) begin
+        taken[`LKB_TRACE_TOP.op_desc[`LKB_OP_CODE]] <= taken[`LKB_TRACE_TOP.op_desc[`LKB_OP_CODE]] + 1;
+      end
     end
   end
 
@@ -177,41 +213,7 @@ module lkb_fadd_trace (
     end
   end
 
+  `undef LKB_TRACE_TOP
 endmodule
 
-bind lkb_top lkb_fadd_trace u_fadd_trace (
-    .clk        (u_fadd.clk),
-    .rst_n      (u_fadd.rst_n),
-    .op_issue   (u_fadd.op_issue),
-    .op_desc    (u_fadd.op_desc),
-    .ready      (u_fadd.ready),
-    .flush      (u_fadd.flush),
-    .idle       (u_fadd.idle),
-    .rd_req     (u_fadd.rd_req),
-    .rd_bank    (u_fadd.rd_bank),
-    .rd_row     (u_fadd.rd_row),
-    .rd_side    (u_fadd.rd_side),
-    .rd_valid   (u_fadd.rd_valid),
-    .rd_data    (u_fadd.rd_data),
-    .wr_req     (u_fadd.wr_req),
-    .wr_bank    (u_fadd.wr_bank),
-    .wr_row     (u_fadd.wr_row),
-    .wr_data    (u_fadd.wr_data),
-    .wr_side    (u_fadd.wr_side),
-    .res_valid  (u_fadd.res_valid),
-    .res_word   (u_fadd.res_word),
-    .res_chain  (u_fadd.res_chain),
-    .res_first  (u_fadd.res_first),
-    .res_last   (u_fadd.res_last),
-    .done       (u_fadd.done),
-    .done_chain (u_fadd.done_chain),
-    .flag_lt    (u_fadd.flag_lt),
-    .flag_eq    (u_fadd.flag_eq),
-    .flag_neg   (u_fadd.flag_neg),
-    .vec_branch (u_fadd.vec_branch),
-    .vec_high   (u_fadd.vec_high),
-    .alarm_valid(u_fadd.alarm_valid),
-    .alarm      (u_fadd.alarm),
-    .alarm_one  (u_fadd.alarm_one),
-    .op_commit  (op_commit)
-);
+bind lkb_tb_top lkb_fadd_trace u_fadd_trace (.clk(clk));
