@@ -650,6 +650,10 @@ def fault_sites(circuit, tlib, clocks, scope=None):
     cells that nothing reads get sites without a line. With a scope, only pins of cells in its
     instances are fault sites, and a line that joins such a pin with a pin outside is one site.
     """
+    undriven = [node.name for node in circuit.forks.values()
+                if (not node.ins or node.ins[0] is None) and any(line is not None for line in node.outs)]
+    if undriven:
+        fail(f"nets read but not driven in the netlist: {' '.join(undriven[:8])}")
     dead_cells = remove_unread(circuit, tlib)
     circuit.eliminate_1to1_forks()
     cells = [node for node in circuit.cells.values() if node.kind in tlib.cells]
@@ -1182,10 +1186,8 @@ class Memories:
         self.initial = [self.replay(macro) for macro in self.macros]
 
     def good_access(self, macro, cycle):
-        values = self.engine.out_values[cycle]
-        ce = bool(values[macro["ce"][0]])
-        we = bool(values[macro["we"][0]])
-        return ce, we, bits_value(values[macro["addr"]]), bits_value(values[macro["wdata"]])
+        return (bool(macro["good_ce"][cycle]), bool(macro["good_we"][cycle]), int(macro["good_addr"][cycle]),
+                int(macro["good_data"][cycle]))
 
     def recorded(self, macro, cycle):
         return bits_value(self.engine.in_values[cycle][macro["rdata"]])
@@ -1193,12 +1195,17 @@ class Memories:
     def replay(self, macro):
         """Initial contents of the rows read before they are written, checking every fault-free read."""
         engine = self.engine
+        values = engine.out_values.astype(np.int64)
+        macro["addr_weights"] = np.int64(1) << np.arange(len(macro["addr"]), dtype=np.int64)
+        macro["data_weights"] = np.int64(1) << np.arange(len(macro["wdata"]), dtype=np.int64)
+        macro["good_ce"] = values[:, macro["ce"][0]] != 0
+        macro["good_we"] = values[:, macro["we"][0]] != 0
+        macro["good_addr"] = values[:, macro["addr"]] @ macro["addr_weights"]
+        macro["good_data"] = values[:, macro["wdata"]] @ macro["data_weights"]
         contents = {}
-        initial = {}
-        for cycle in range(engine.first_cycle, engine.cycles - 1):
+        initial = np.full(1 << len(macro["addr"]), -1, dtype=np.int64)
+        for cycle in np.flatnonzero(macro["good_ce"][engine.first_cycle:engine.cycles - 1]) + engine.first_cycle:
             ce, we, address, data = self.good_access(macro, cycle)
-            if not ce:
-                continue
             if we:
                 contents[address] = data
                 continue
@@ -1211,12 +1218,12 @@ class Memories:
         return initial
 
     def start(self):
-        self.contents = [dict(initial) for initial in self.initial]
+        self.contents = [initial.copy() for initial in self.initial]
         self.own = [dict() for _ in self.macros]
-        self.pending = []
 
     def step(self, cycle, outputs, watched, track):
-        """Updates the contents after cycle and returns the per-machine read data of the next one."""
+        """Updates the contents after cycle and returns the read data of single machines in the next
+        one, as (macro, machines, values)."""
         if cycle < self.engine.first_cycle:
             return []
         good_bytes = (outputs[:, 0] & 1).astype(np.uint8) * np.uint8(255)
@@ -1225,31 +1232,53 @@ class Memories:
             contents = self.contents[index]
             own = self.own[index]
             rows = macro["access"]
-            deviate = np.bitwise_or.reduce(outputs[rows] ^ good_bytes[rows, None], axis=0) & watched
-            deviate[0] &= 0xFE
-            machines = set(track.machines(deviate).tolist()) | {m for m in own if track.is_watched(m)}
             ce, we, address, data = self.good_access(macro, cycle)
             good_write = ce and we
-            for machine in machines:
-                byte, bit = machine >> 3, machine & 7
-                mine = (outputs[rows, byte] >> bit) & 1
-                m_ce, m_we = bool(mine[0]), bool(mine[1])
-                m_address = bits_value(mine[2:2 + len(macro["addr"])])
-                m_data = bits_value(mine[2 + len(macro["addr"]):])
-                rows_own = own.setdefault(machine, {})
-                if m_ce and not m_we:
-                    value = rows_own.get(m_address, contents.get(m_address))
-                    if value is not None:
-                        overrides.append((machine, index, value))
-                if good_write and not (m_ce and m_we and m_address == address):
-                    rows_own.setdefault(address, contents.get(address))
-                if m_ce and m_we:
-                    rows_own[m_address] = m_data
+            deviate = np.bitwise_or.reduce(outputs[rows] ^ good_bytes[rows, None], axis=0) & watched
+            deviate[0] &= 0xFE
+            owners = [machine for machine in own if track.is_watched(machine)]
+            if not deviate.any() and not owners:
+                if good_write:
+                    contents[address] = data
+                continue
+
+            # Access of every machine that differs or holds rows of its own
+            machines = np.union1d(track.machines(deviate), np.array(owners, dtype=np.int64))
+            bits = ((outputs[rows][:, machines >> 3] >> (machines & 7).astype(np.uint8)) & 1).astype(np.int64)
+            width = len(macro["addr"])
+            m_ce = bits[0] != 0
+            m_we = bits[1] != 0
+            m_address = macro["addr_weights"] @ bits[2:2 + width]
+            m_data = macro["data_weights"] @ bits[2 + width:]
+
+            # Reads see the contents before this cycle's writes
+            reads = m_ce & ~m_we
+            values = np.where(reads, contents[m_address], -1)
+            for machine in owners:
+                position = np.searchsorted(machines, machine)
+                row = int(m_address[position])
+                if reads[position] and row in own[machine]:
+                    values[position] = own[machine][row]
+            keep = reads & (values >= 0)
+            if keep.any():
+                overrides.append((index, machines[keep], values[keep]))
+
+            # A machine that misses the fault-free write keeps the old row, and its own writes are its own
+            writers = m_ce & m_we
+            touched = set(owners)
+            if good_write:
+                for machine in machines[~(writers & (m_address == address))].tolist():
+                    own.setdefault(machine, {}).setdefault(address, int(contents[address]))
+                    touched.add(machine)
+            for position in np.flatnonzero(writers).tolist():
+                machine = int(machines[position])
+                own.setdefault(machine, {})[int(m_address[position])] = int(m_data[position])
+                touched.add(machine)
             if good_write:
                 contents[address] = data
-            for machine in machines:
+            for machine in touched:
                 rows_own = own.get(machine, {})
-                for row in [row for row, value in rows_own.items() if value == contents.get(row)]:
+                for row in [row for row, value in rows_own.items() if value == contents[row]]:
                     del rows_own[row]
                 if not rows_own:
                     own.pop(machine, None)
@@ -1258,14 +1287,14 @@ class Memories:
     def apply(self, logic, in_index, overrides):
         """Sets the read data inputs of single machines."""
         view = logic.s[0, :, 0, :].view(np.uint8)
-        for machine, index, value in overrides:
-            byte, mask = machine >> 3, np.uint8(1 << (machine & 7))
+        for index, machines, values in overrides:
+            places = machines >> 3
+            masks = (np.int64(1) << (machines & 7)).astype(np.uint8)
             for position, row in enumerate(self.macros[index]["rdata"]):
-                line = in_index[row]
-                if (value >> position) & 1:
-                    view[line, byte] |= mask
-                else:
-                    view[line, byte] &= ~mask
+                line = view[in_index[row]]
+                ones = ((values >> position) & 1) != 0
+                np.bitwise_or.at(line, places[ones], masks[ones])
+                np.bitwise_and.at(line, places[~ones], ~masks[~ones])
 
 
 class Tracker:

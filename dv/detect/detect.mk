@@ -27,7 +27,9 @@ $(DETECT_MODEL): $(TOP_PE_LIB) $(TOP_TB_DEPS) $(DETECT_REC_SRC)
 # the netlist) and DETECT_CUT_$(1) (a Yosys Tcl script run on the flat netlist).
 #
 # The netlist keeps the hierarchy of the duplicates, so it is flattened first, with no
-# optimisation pass, because kyupy reads flat structural Verilog only.
+# optimisation pass, because kyupy reads flat structural Verilog only. Flattening leaves chains
+# of assignments between port aliases, and kyupy drops the links of a chain longer than two, so
+# opt_clean -purge joins the aliases, with every cell kept so that no fault site is lost.
 define detect_unit
 DETECT_UNITS += $(1)
 DETECT_NETLIST_$(1) := $$(abspath $$(BUILD))/syn/$(2)/results/asap7/$(2)/base/1_2_yosys.v
@@ -41,6 +43,7 @@ $$(DETECT_DIR)/$(1)_flat.v: $$(DETECT_NETLIST_$(1)) $$(DETECT_CUT_$(1))
 	  echo "read_verilog $$<"; echo "hierarchy -top $(2)"; \
 	  echo "setattr -mod -unset keep_hierarchy *"; echo "flatten"; echo "hierarchy -top $(2)"; \
 	  $$(if $$(DETECT_CUT_$(1)),echo "tcl $$(abspath $$(DETECT_CUT_$(1)))";) \
+	  echo "setattr -set keep 1 c:*"; echo "opt_clean -purge"; \
 	  echo "write_verilog -noattr $$@"; } > $$(DETECT_DIR)/$(1)_flat.ys
 	$$(YOSYS) -q -l $$(DETECT_DIR)/$(1)_flat.log $$(DETECT_DIR)/$(1)_flat.ys
 
