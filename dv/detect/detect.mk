@@ -68,7 +68,7 @@ endef
 # Units whose coverage misses the target, listed in doc/verification.rst. Their
 # sample still has to run to its end and print its misses; only a missed target
 # (exit code 2) is reported as a known issue instead of a failure.
-DETECT_KNOWN_MISS := fadd
+DETECT_KNOWN_MISS :=
 
 -include $(sort $(wildcard dv/detect/*-unit.mk))
 
