@@ -137,7 +137,7 @@ Retry of a pair after a full flush,        about 441        328         ``test-d
 s = 64                                     cycles
 Stuck-at detection coverage, one PE        99.14%           99%         ``detect-pe``
 Stuck-at detection coverage, lkb_fadd      19.47% (missed)  99%         ``detect-fadd``
-Transient recovery of alarmed RSA-2048     229 of 229,      95%         ``campaign-recovery``
+Transient recovery of alarmed RSA-2048     328 of 328,      95%         ``campaign-recovery``
                                            partial
 lkb_fadd alone, worst slack at 480 MHz     +126.7 ps        0           ``synth-fadd``
 One PE alone, worst slack at 480 MHz       +241.5 ps        0           ``synth-pe``
@@ -235,28 +235,39 @@ for example the flips that a stopped run left unclassified. ``CAMP_RUN``
 names the run's folder, so that two parts of one campaign can run side by
 side on the same fault-free runs and slots.
 
-The last run, on the current RTL, was stopped before every run had finished
-(known issues). At the stop, 1,802 of the 2,000 runs were classified:
+The last run, on the current RTL with ``CAMP_PARALLEL_full=4``, was stopped
+after 61 minutes on a heavily shared machine, with 1,917 of the 2,000 runs
+classified:
 
 ===========  =====  =========  =========  =====  =====  ====  ==========
 Group        Flips  No effect  Recovered  Fault  Wrong  Hang  Unfinished
 ===========  =====  =========  =========  =====  =====  ====  ==========
-array        500    399        63         0      0      0     38
-accumulator  500    445        28         0      0      0     27
-residue      500    414        21         0      0      0     65
-sequencer    500    315        117        0      0      0     68
-All          2,000  1,573      229        0      0      0     198
+array        500    396        96         0      0      0     8
+accumulator  500    443        46         0      0      0     11
+residue      500    424        55         0      0      0     21
+sequencer    500    326        131        0      0      0     43
+All          2,000  1,589      328        0      0      0     83
 ===========  =====  =========  =========  =====  =====  ====  ==========
 
-Every classified run that raised an alarm recovered (229 of 229, target 95%),
-and no run released a wrong output or hung. The retry cost had a median of
-82 cycles and a maximum of 234 over the 157 recovered runs that converged.
-The one run over the limit of 226 (a flip of the array's ``slot_chain_reg``)
-raised ARR_CTL, which flushes both multiplications in flight. 18 converged
-runs were carried to the end, and all ended correctly. Most unfinished runs
-are retries of one chain: the retried chain runs behind its fault-free
-timing, the two chains pair up differently from then on, and the digest
-never matches again before the end of the job.
+Every classified run that raised an alarm recovered (328 of 328, target 95%),
+and no run released a wrong output or hung. 1,886 runs converged early. The
+retry cost had a median of 128 cycles and a maximum of 234 over the 318
+recovered runs that converged. The one run over the limit of 226 (a flip of
+the array's ``slot_chain_reg``) raised ARR_CTL, which flushes both
+multiplications in flight. Ten converged runs were carried to the end, and
+each repeated every later fault-free commit and ended correctly. The 198
+flips that the run before left unclassified were among them, and 162 of
+those are now classified, all 106 alarmed ones recovered.
+
+The 83 unfinished runs are long by nature. 36 are converged runs carried to
+the end, 34 flip a bit of the public exponent's row (``row_reg[2]`` of either
+window decoder), which is read only in the verification at the end of the
+job, and 13 flip a slot tag's code bit, which stays in the digest until the
+slot is written again. The forked runs that finished took 1,833 s of
+processor time, the four parents 1,041 s, and the unfinished runs need about
+16 million more cycles, about 12,800 s at the 1,250 cycles per second that
+the model ran at. The peak memory of all campaign processes together was
+255 MB (proportional set size, 260 processes).
 
 An earlier run, on the RTL before the lkb_seq hardening and the retry of one
 chain, classified 1,864 runs before it was stopped. Of its 342 alarmed runs,
@@ -268,8 +279,11 @@ hardening covers each of these registers now, and none of the classified
 runs of the last campaign ended that way.
 
 CI runs ``make campaign-recovery-sample``: one 512-bit job of the reduced
-build with 10 flips per group. It fails on a wrong release, a hang or a run
-that cannot be classified.
+build with 10 flips per group, four of them carried to the end after they
+converge. It fails on a wrong release, a hang, a run that cannot be
+classified or a carried run that leaves the fault-free commits. It takes
+about 30 s of processor time and 33 to 49 s of wall time with four
+simulations at a time.
 
 Detection coverage
 ------------------
