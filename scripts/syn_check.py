@@ -248,7 +248,7 @@ for number, line in enumerate(open(table), 1):
     if not fields:
         continue
     item = " ".join(fields)
-    shapes = {"keep": 2, "alarm": 3, "pair": 5, "state": 4}
+    shapes = {"keep": 2, "alarm": 3, "pair": 5, "state": 4, "inst": 3}
     if fields[0] not in shapes or len(fields) != shapes[fields[0]]:
         report(False, item, f"line {number} of {table} not understood")
         continue
@@ -293,6 +293,10 @@ for number, line in enumerate(open(table), 1):
                         if found != int(fields[4]):
                             problems.append(f"{where}{register} has {found} of {fields[4]} flops")
             report(not problems, item, "; ".join(problems) if problems else "both copies present")
+        elif kind == "inst":
+            missing = [name for name in copies
+                       if sum(1 for _, cell, _ in modules[name]["cells"] if cell == fields[2]) != 1]
+            report(not missing, item, f"missing in {', '.join(missing)}" if missing else "present")
         elif kind == "state":
             counts = [flop_count(modules[name], fields[2]) for name in copies]
             passed = all(count == int(fields[3]) for count in counts)
