@@ -239,8 +239,8 @@ PRODNT    D = (A·B + 1) / 2^64, len_d = len_a + len_b - 2. The low 64 bits of A
 ADD       D = A + B mod 2^(32 len_d); flag_neg is the carry out
 SUB       D = A - B mod 2^(32 len_d); flag_neg is the borrow out
 CMP       No write. flag_lt = (A < B), flag_eq = (A == B)
-DBL       A is a signed value of len_d = len_n + 1 words with |A| < N.
-          D = 2A - N if A >= 0, else 2A + N, so |D| < N again
+DBL       A is a signed value of len_d = len_n + 1 words with \|A\| < N.
+          D = 2A - N if A >= 0, else 2A + N, so \|D\| < N again
 NORM      A signed as for DBL. D = A + N if A < 0, else A; len_d = len_n
 CANON     0 <= A < 2N. D = A - N if A >= N, else A; len_d = len_n
 MSUB      0 <= A, B < N. D = A - B mod N; len_d = len_n
@@ -328,7 +328,7 @@ modulo 2^16-1, so lkb_resid checks
 
     |A|·|B| + (|Q|·|N'| + |q_f|)·|N| = |T'|        (mod 2^16-1)
 
-where |Q| is the sum of the q_i. This identity holds for any iteration count,
+where \|Q\| is the sum of the q_i. This identity holds for any iteration count,
 so lkb_mmarray also checks, before its last result word leaves, that exactly m
 iterations ran and that every pass and the fix pass emitted the word count
 their lengths give (``ARR_CTL`` alarm). Each pass of a PE obeys
@@ -443,8 +443,8 @@ The fix pass is checked with
 
     |T'| = |T_m| + |q_f|·|N|        (mod 2^16-1)
 
-which holds because T_m + q_f·N is exactly T'·2^64. |T_m| is summed from the
-link words as they arrive, |N| from the fix-bus words, and |q_f| from the two
+which holds because T_m + q_f·N is exactly T'·2^64. \|T_m\| is summed from the
+link words as they arrive, \|N\| from the fix-bus words, and \|q_f\| from the two
 multiplier registers once they hold q_f. The residues are kept in carry-save
 form (the carry out of bit 15 goes to bit 0), and the check adds the
 complement of the expected value and tests the pair for zero, so no 16-bit
@@ -618,8 +618,9 @@ parity
 Fix bus parity, at the array  FIXBUS                  chain
 and at the fix PE's input
 Iteration and word counts,    ARR_CTL                 chain
-duplicated counters, lengths,
-issue to a busy chain
+duplicated counters,
+lengths, issue to a busy
+chain
 ============================  ======================  ==============================
 
 Only the first four may lead to retirement. The chain of a PE alarm is the
@@ -838,9 +839,9 @@ Residues (lkb_resid)
 lkb_resid accumulates residues of every read stream and of the write stream,
 sums the q_i of each chain and checks at ``op_end``:
 
-- MM: |A|·|B| + (|Q|·|N'| + |q_f|)·|N| = |T'|, with |N| and |N'| the tags of
+- MM: \|A\|·\|B\| + (\|Q\|·\|N'\| + \|q_f\|)·\|N\| = \|T'\|, with \|N\| and \|N'\| the tags of
   the context's N and N' slots;
-- PROD: |A|·|B| = |D|; PRODNT: |A|·|B| + 1 = |D|;
+- PROD: \|A\|·\|B\| = \|D\|; PRODNT: \|A\|·\|B\| + 1 = \|D\|;
 - every tag check of every stream of the operation.
 
 - every vector operation other than CMP and NINV: the predicted residue of

@@ -328,11 +328,12 @@ worked through the RTL, and each row gives the outcome.
        other chain's passes use that PE. The mask may only change with the
        array idle, so the decision falls back to the full flush: both chains
        are dropped, the PE is retired, and both are issued again. Correct
-       result, but this retry costs a pair.
+       result. The two operations overlap again as before, so the retry
+       costs about one multiplication plus the flush.
      - Low
-     - None: it is the permanent-fault path, and the retry cost limit is
-       stated for transient faults. Listed as a known issue.
-     - ``test-fmgr`` (chain flush, retirement)
+     - None needed.
+     - ``test-fmgr`` (chain flush, retirement); ``test-top-retry``
+       ``retry_same_pe``
    * - C4
      - The dropped operation's failure is its chain's third. The decision
        falls back to the full flush, which aborts the job with FAULT and
@@ -350,8 +351,8 @@ worked through the RTL, and each row gives the outcome.
      - None
      - None needed.
      - ``test-fmgr`` (sequencer alarm); ``test-seq`` ``retry-one`` for the
-       re-issue itself. A rollback while a re-issue is pending is covered by
-       reasoning only.
+       re-issue itself; ``test-top-retry`` ``retry_rollback`` (a sequencer
+       alarm a cycle before, at and a cycle after the retry of one chain)
    * - C6
      - A PE between passes forwards operand words of either chain and names
        the chain of its last pass. A parity alarm there named chain 0 for a
@@ -371,7 +372,9 @@ worked through the RTL, and each row gives the outcome.
      - ``alarm_one`` is computed over every error of the cycle, and it is
        clear when any error other than the selected chain's PE errors is
        present.
-     - By reasoning; no test raises two errors in one cycle.
+     - ``test-top-retry`` ``retry_two_chains`` (PE errors of both chains in
+       one cycle flush both and recover; the error log keeps one of them,
+       a known issue)
    * - C8
      - A fault in control leaves the dropped operation running forever (a
        start with an empty A queue, a count error). Control errors
@@ -493,3 +496,55 @@ worked through the RTL, and each row gives the outcome.
        built (known issue).
      - ``test-datapath-full`` ``chainsrc`` (feed, a known failure); the case
        with both schedules running is covered by reasoning only
+
+Review of the lockstep copy of lkb_fadd
+---------------------------------------
+
+lkb_fadd now runs two copies of the unit on the same inputs. The main copy
+drives every output and the other copy's outputs are compared with it in the
+next cycle. The change adds a check after every existing one, so the review
+looked for results that leave the unit before the compare has seen them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - No.
+     - Case and outcome
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - L1
+     - A fault corrupts the last word of an operation. The compare alarm
+       comes a cycle after the write, and lkb_fmgr decides the commit at
+       least two cycles after ``done`` and three after the last write, so the
+       operation is retried before its result is consumed.
+     - None
+     - None needed. No assertion checks the margin (known issue).
+     - ``make detect-fadd``; ``test-fadd-smoke`` (stuck bits in one copy)
+   * - L2
+     - A flip of the destination bank or row in the main copy sends a write
+       to another slot before the compare alarm. The retry writes the right
+       slot again but not the one that was overwritten, and no tag check saw
+       the damage before the verification, which ended the job in VERIFY.
+     - High
+     - Not fixed yet. The write must wait for the compare, or the slot it
+       overwrote must be retried as well (known issue).
+     - ``test-top-retry`` ``retry_dst_bank`` (4 of 16 fault points end in
+       VERIFY, none releases a wrong value)
+   * - L3
+     - A flip of the phase bit in one copy leaves the copies reading on
+       different phases. The compare raises FADD, and at the flush a vote of
+       the two phase bits and a complemented spare puts every copy back on
+       the majority, so the retry reads on the right phase.
+     - Medium
+     - Vote at the flush.
+     - ``test-fadd-smoke`` (phase flip and repair); ``test-top-fault``
+       ``fadd_ctl``
+   * - L4
+     - A stuck input net that feeds both copies corrupts both alike, and the
+       compare cannot see it. Read data is checked by SECDED and the slot
+       tags, and the written result by lkb_resid's write-path residue.
+     - Low
+     - None: the checks outside the unit cover these nets.
+     - By reasoning

@@ -12,25 +12,25 @@ queue. This page states everything that is visible at the ports.
 Ports
 -----
 
-================  =====  ======  ===========================================
-Port              Dir    Width   Description
-================  =====  ======  ===========================================
-clk               in     1       Clock, 480 MHz
-rst_n             in     1       Synchronous reset, active low
-s_axil_aw*        in/out         AXI4-Lite write address (awaddr 8 bits, awprot)
-s_axil_w*         in/out         AXI4-Lite write data (wdata 32, wstrb 4)
-s_axil_b*         in/out         AXI4-Lite write response (bresp 2)
-s_axil_ar*        in/out         AXI4-Lite read address (araddr 8 bits, arprot)
-s_axil_r*         in/out         AXI4-Lite read data (rdata 32, rresp 2)
-s_axi_aw*         in/out         AXI4 write address (awid 4, awaddr 16, awlen 8,
-                                 awsize 3, awburst 2)
-s_axi_w*          in/out         AXI4 write data (wdata 64, wstrb 8, wlast)
-s_axi_b*          in/out         AXI4 write response (bid 4, bresp 2)
-s_axi_ar*         in/out         AXI4 read address (arid 4, araddr 16, arlen 8,
-                                 arsize 3, arburst 2)
-s_axi_r*          in/out         AXI4 read data (rid 4, rdata 64, rresp 2, rlast)
-irq               out    1       Level interrupt
-================  =====  ======  ===========================================
+================  ======  ======  ===========================================
+Port              Dir     Width   Description
+================  ======  ======  ===========================================
+clk               in      1       Clock, 480 MHz
+rst_n             in      1       Synchronous reset, active low
+s_axil_aw*        in/out          AXI4-Lite write address (awaddr 8 bits, awprot)
+s_axil_w*         in/out          AXI4-Lite write data (wdata 32, wstrb 4)
+s_axil_b*         in/out          AXI4-Lite write response (bresp 2)
+s_axil_ar*        in/out          AXI4-Lite read address (araddr 8 bits, arprot)
+s_axil_r*         in/out          AXI4-Lite read data (rdata 32, rresp 2)
+s_axi_aw*         in/out          AXI4 write address (awid 4, awaddr 16, awlen 8,
+                                  awsize 3, awburst 2)
+s_axi_w*          in/out          AXI4 write data (wdata 64, wstrb 8, wlast)
+s_axi_b*          in/out          AXI4 write response (bid 4, bresp 2)
+s_axi_ar*         in/out          AXI4 read address (arid 4, araddr 16, arlen 8,
+                                  arsize 3, arburst 2)
+s_axi_r*          in/out          AXI4 read data (rid 4, rdata 64, rresp 2, rlast)
+irq               out     1       Level interrupt
+================  ======  ======  ===========================================
 
 Both ports follow the AXI handshake rules: a transfer happens in a cycle in
 which VALID and READY are both high, a VALID once raised stays high with
@@ -118,19 +118,19 @@ Jobs
 Descriptor
 ~~~~~~~~~~
 
-=======  ==========================================================================
-Field    Meaning
-=======  ==========================================================================
-OPCODE   1 MONTMUL, 2 MODEXP, 3 RSA_CRT
-KEY_SLOT Key slot (0 or 1) holding the modulus and exponents
-IO_SLOT  I/O slot (0 to 3) holding the inputs and receiving the result
-TAG      Returned unchanged in the completion record
-NBITS    Bit length of N; the modulus has s = ceil(NBITS/32) words
-PBITS    Bit length of p (RSA_CRT); p has s_p = ceil(PBITS/32) words
-QBITS    Bit length of q (RSA_CRT); must equal PBITS
-EBITS    MODEXP: bit length of the exponent. RSA_CRT: bit length of e
-DBITS    RSA_CRT: bit length used for both dp and dq
-=======  ==========================================================================
+========  ==========================================================================
+Field     Meaning
+========  ==========================================================================
+OPCODE    1 MONTMUL, 2 MODEXP, 3 RSA_CRT
+KEY_SLOT  Key slot (0 or 1) holding the modulus and exponents
+IO_SLOT   I/O slot (0 to 3) holding the inputs and receiving the result
+TAG       Returned unchanged in the completion record
+NBITS     Bit length of N; the modulus has s = ceil(NBITS/32) words
+PBITS     Bit length of p (RSA_CRT); p has s_p = ceil(PBITS/32) words
+QBITS     Bit length of q (RSA_CRT); must equal PBITS
+EBITS     MODEXP: bit length of the exponent. RSA_CRT: bit length of e
+DBITS     RSA_CRT: bit length used for both dp and dq
+========  ==========================================================================
 
 A descriptor is valid when the opcode is one of the three, 2 <= NBITS <= 4,096,
 and:
@@ -331,11 +331,13 @@ Code    Source      Check
 5       RING        Ring buffer parity
 6       FEED        Operand feed parity
 7       FIXBUS      Fix bus parity
-8       FADD        Vector unit lanes, sum parity, shared control or flags
+8       FADD        Vector unit lanes, sum parity, shared control, flags,
+                    or a disagreement of its two copies
 9       RES_MUL     End-of-operation residue check
 10      RES_TAG     Slot tag mismatch
 11      RES_CTX     Context residue check
-12      SEQ         Sequencer counters, state or operation count
+12      SEQ         Sequencer counters, state, operation count, or a
+                    record of an operation in flight
 13      ECC         SECDED double-bit error
 14      ARR_CTL     Array iteration and word counts
 15      VERIFY      RSA_CRT verification mismatch

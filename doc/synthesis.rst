@@ -246,34 +246,33 @@ Reduced top level (``make synth-reduced``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (4)               244,968    +213.7            0  ``mask_reg`` of the array into
-                                                           ``prod_par_reg`` of PE 2
-lkb_mmarray, own            29,972    +739.0            0  ``again_sel_reg`` of lkb_seq to
-                                                           ``len_a_reg`` of schedule 0
-lkb_resid                   59,322    +359.2            0  ``opc_reg`` of lkb_fadd to the
+lkb_mmpe (4)               245,572    +210.6            0  ``mask_reg`` of the array into
+                                                           ``a_par_reg`` of PE 0
+lkb_mmarray, own            30,118    +767.3            0  ``again_sel_reg`` of lkb_seq to
+                                                           ``res_words_reg`` of schedule 0
+lkb_resid                   58,702    +389.8            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_opmem                   14,520    +526.8            0  ``mask_reg`` of the array to
-                                                           ``row_reg`` of a bank
-lkb_seq                     16,454    +194.6            0  ``state_reg`` to the SECDED job
-                                                           word
-lkb_regs                    13,206    +407.9            0  ``mask_reg`` of the array to the
+lkb_fadd (two copies)       25,011    +285.4            0  ``state_reg`` to the output parity
+                                                           of the checking copy
+lkb_seq                     16,753    +262.5            0  held loop count to ``ck0_par_reg``
+lkb_opmem                   14,119    +350.1            0  ``mask_reg`` of the array to
+                                                           ``code_reg`` of a bank
+lkb_regs                    13,206    +236.4            0  ``mask_reg`` of the array to the
                                                            AXI4 window
-lkb_fadd                    12,285    +421.1            0  ``state_reg`` to ``eq_acc_reg``
-lkb_fmgr                    12,186    +698.6            0  ``state_reg`` of lkb_seq to
-                                                           ``commit_chain``
+lkb_fmgr                    12,426    +784.0            0  ``state_reg`` of lkb_seq to
+                                                           ``orig_pe_reg``
 Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                      402,913    +194.6            0
+Total                      415,907    +210.6            0
 =====================  ===========  ========  ===========  =====================================
 
-All 25,504 endpoints meet timing, and every row of the netlist check passes.
-The rows of the ring head flops were added after this run, and
-``scripts/syn_check.py`` passes them on its netlist. This run is of the RTL
-with the registered ring head (see below). The worst path into PE 0 now starts at the
-retirement mask of slot NUM_PE-1, which selects the word that falls through the
-empty ring buffer, and has +245.9 ps (``emit_par``). The SRAM macros have
-room: 1,107.7 ps on the worst path out of a macro and 1,825.5 ps on the worst
-path into one. On a heavily loaded machine synthesis took 40 minutes and
-timing 5.
+All 27,046 endpoints meet timing, and all 70 rows of the netlist check pass,
+among them both copies of lkb_fadd and the frame and flight-record mirrors of
+lkb_seq. The run is of the RTL with the registered ring head, the lockstep
+lkb_fadd, the retry of one chain for the ring buffer, feed, fix bus, result
+word, tag and ECC alarms, and the lkb_seq flight records. Both retirement
+modes give the plain run's worst slack. The SRAM macros have room: 1,107.3 ps
+on the worst path out of a macro and 1,825.5 ps on the worst path into one.
+ABC took 7.5 minutes of the run.
 
 The PE path's slack has moved between runs although the PE's RTL was the
 same: earlier runs of nearly the same RTL gave between -66.1 ps and +153.0 ps

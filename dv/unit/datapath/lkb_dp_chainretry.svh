@@ -66,7 +66,8 @@ task automatic fault_inject(int kind, bit chain);
       release `LKB_DP_RETRY_PE.u_prod_tree.g_layer[1].g_fa[0].s[7];
     end
     KIND_RING: begin
-      u_mmarray.ring_mem[u_mmarray.ring_rd_reg] <= u_mmarray.ring_mem[u_mmarray.ring_rd_reg] ^ 1;
+      // The next word to be read sits in the head register
+      u_mmarray.ring_head_reg <= u_mmarray.ring_head_reg ^ 1;
       tick();
     end
     KIND_FEED: begin
