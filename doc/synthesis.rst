@@ -286,36 +286,37 @@ Full design (``make synth``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (32)            1,980,288    +101.4            0  ``mask_reg`` of slot 31 through the
-                                                           fall-through word into ``a_par_reg``
-                                                           of PE 0
-lkb_mmarray, own            86,023    +601.3            0  ``mask_reg`` to ``len_a_reg`` of
-                                                           schedule 0
-lkb_resid                   59,305    +436.7            0  ``opc_reg`` of lkb_fadd to the
+lkb_mmpe (32)            1,960,992    +145.4            0  fix-bus register of the array into
+                                                           ``prod_par_reg`` of PE 0
+lkb_mmarray, own            86,327    +679.3            0  retirement mask to ``len_a_reg`` of
+                                                           schedule 1
+lkb_resid                   59,484    +465.3            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_opmem                   14,226    +305.4            0  ``mask_reg`` of the array to
-                                                           ``code_reg`` of a bank
-lkb_seq                     16,492    +181.6            0  ``state_reg`` to the SECDED job
+lkb_fadd (two copies)       24,821    +305.1            0  ``state_reg`` to the output parity
+                                                           of the checking copy
+lkb_seq                     16,764    +279.1            0  ``state_reg`` to the SECDED job
                                                            word
-lkb_regs                    13,103    +112.2            0  ``mask_reg`` of the array to the
-                                                           AXI4 window
-lkb_fmgr                    13,062    +509.5            0  ``mask_reg`` of the array to
-                                                           ``abort_count``
-lkb_fadd                    12,361    +403.8            0  ``state_reg`` to ``eq_acc_reg``
+lkb_opmem                   14,207    +276.6            0  retirement mask to ``code_reg`` of
+                                                           a bank
+lkb_fmgr                    14,068    +585.2            0  retirement mask to ``event_pe_reg``
+lkb_regs                    13,066     +88.7            0  retirement mask to the AXI4 window
 Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                    2,194,860    +101.4            0
+Total                    2,189,729     +88.7            0
 =====================  ===========  ========  ===========  =====================================
 
-All 83,740 endpoints meet 480 MHz at the slow corner, and all 64 rows of the
-netlist check pass. The run is of the RTL with the retry of one chain, the
-lkb_seq hardening and the registered ring head. The worst path now starts at
-the retirement mask of slot 31, which fans out through a five-level buffer
-tree to the slot's output select. The selected word is the ring buffer input,
-which also fans out to the write data of all 67 buffer entries, and it falls
-through the head select into PE 0's resolve adder. Both retirement modes give
-the plain run's worst slack. The SRAM macros have room: 1,129.4 ps on the
-worst path out of a macro and 1,825.5 ps on the worst path into one.
-Synthesis took 17 minutes and timing 9 on a loaded machine.
+All 85,282 endpoints meet 480 MHz at the slow corner, and all 70 rows of the
+netlist check pass. The run is of the merged RTL: the registered ring head,
+the lockstep lkb_fadd, the retry of one chain for the ring buffer, feed, fix
+bus, result word, tag and ECC alarms, and the lkb_seq flight records. The
+worst path now starts at the retirement mask in lkb_fmgr and reaches the read
+credit of the AXI4 window, and the worst PE path (+145.4 ps) runs from the
+array's fix-bus register into PE 0. Both retirement modes give the plain
+run's worst slack. The SRAM macros have room: 1,080.0 ps on the worst path
+out of a macro and 1,825.5 ps on the worst path into one.
+
+The run before it, on the RTL with the registered ring head but before the
+lockstep lkb_fadd, gave +101.4 ps at the retirement mask of slot 31 into
+PE 0's ``a_par_reg`` (2,194,860 cells, 83,740 endpoints).
 
 The same target on the RTL just before the registered ring head missed
 480 MHz by 206.3 ps at 15 endpoints of PE 0, with a total negative slack of
@@ -339,15 +340,12 @@ keep list.
 Known issues
 ------------
 
-#. **Little margin into PE 0 and the AXI4 window.** ``make synth`` meets
-   480 MHz with 101.4 ps to spare before placement, about 5% of the cycle,
-   and the two worst path families both start at ``mask_reg[31]`` of the
-   array. Into PE 0, the mask bit fans out through five buffer levels to the
-   output select of slot 31, and the selected word fans out again to the
-   write data of the 67 ring buffer entries before it falls through to PE 0.
-   Into lkb_regs (+112.2 ps) the same mask bit reaches the read credit of the
-   AXI4 window. Placement adds wire delay to both, and the PE's own slack has
-   moved by about 200 ps between runs of nearly the same RTL.
+#. **Little margin into the AXI4 window and PE 0.** ``make synth`` meets
+   480 MHz with 88.7 ps to spare before placement, about 4% of the cycle, on
+   the path from the retirement mask to the read credit of the AXI4 window.
+   The worst PE path has +145.4 ps. Placement adds wire delay to both, and
+   the PE's own slack has moved by about 200 ps between runs of nearly the
+   same RTL.
 #. The PE is about 61,600 cells, so the 32 PEs of the full design are about
    2 million cells. The checker of the product tree (28,024 cells) is now
    larger than the tree it checks.

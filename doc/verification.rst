@@ -54,10 +54,13 @@ Target                         Contents
                                Python's ``pow`` (``dv/unit/seq/gen_cases.py``), with
                                retry, retry of one chain of a pair, abort, stop,
                                invalid descriptors and injected upsets of the
-                               duplicated state. Every issued operation is checked
-                               against the working-slot rule of ``design.rst``.
+                               duplicated state, the flight records and HALT at a
+                               retry and at an abort. Every issued operation is
+                               checked against the working-slot rule of
+                               ``design.rst``.
 ``test-fadd-smoke``,           Every lkb_fadd opcode and the lkb_resid tag and
-``test-resid-smoke``           end checks on directed and random cases.
+``test-resid-smoke``           end checks on directed and random cases, stuck bits
+                               in one copy of lkb_fadd and a flip of its phase bit.
 ``mmarray_smoke``              lkb_mmarray alone at the reduced and formal sizes:
                                MM, PROD, PRODNT, pass schedule, fault probes
                                (fix bus stuck at the array register and at the PE
@@ -88,8 +91,19 @@ Target                         Contents
                                vector results and lkb_fadd's shared control, an
                                MM with len_b out of range, flips of the lkb_seq
                                step frame, job word, prepared descriptor and state
-                               code, the retry of one chain of an RSA_CRT pair,
-                               aborts and lock.
+                               code, the retry of one chain of an RSA_CRT pair
+                               after a PE, ring buffer, feed, fix bus, result word,
+                               tag or ECC alarm, aborts and lock.
+``test-top-retry``             The retry of one chain at the top level, written
+                               from the specification: a sequencer alarm around
+                               the retry, PE errors of both chains in one cycle,
+                               second and third failures in the retry, permanent
+                               PE faults with both chains in flight, failures in
+                               the last multiplication of a chain and in the
+                               verification, destination bank flips in setup, and
+                               140 soak runs with one random flip or stuck bit
+                               each on fixed seeds, every run ending correct or
+                               in FAULT or VERIFY with nothing released.
 ``campaign-recovery-sample``   The recovery campaign's CI sample: 40 flips, 10 per
                                group, in one 512-bit RSA_CRT job of the reduced
                                build, each run forked from the fault-free job at
@@ -131,18 +145,23 @@ p and q multiplication pair, RSA-2048      214 cycles                   ``test-t
 p and q multiplication pair, RSA-4096      418 cycles                   ``test-top-perf``
 Retry of one chain of a pair, s = 32       129 cycles       226         ``test-datapath-full``
 Retry of one chain of a pair, s = 64       231 cycles       328         ``test-datapath-full``
-Retry of a pair after a full flush,        about 237        226         ``test-datapath-full``
-s = 32                                     cycles
-Retry of a pair after a full flush,        about 441        328         ``test-datapath-full``
-s = 64                                     cycles
+Retry of one chain after a ring buffer,    114 to 131       226         ``test-datapath-full``
+fix bus, result word, tag or ECC alarm,    cycles
+s = 32
+Same, s = 64                               210 to 233       328         ``test-datapath-full``
+                                           cycles
+Retry of both after a full flush, s = 32   131 cycles       226         ``test-datapath-full``
+Retry of both after a full flush, s = 64   235 cycles       328         ``test-datapath-full``
 Stuck-at detection coverage, one PE        99.14%           99%         ``detect-pe``
-Stuck-at detection coverage, lkb_fadd      19.47% (missed)  99%         ``detect-fadd``
-Transient recovery of alarmed RSA-2048     328 of 328,      95%         ``campaign-recovery``
-                                           partial
-lkb_fadd alone, worst slack at 480 MHz     +126.7 ps        0           ``synth-fadd``
+Stuck-at detection coverage, lkb_fadd      100.00% on a     99%         ``detect-fadd``
+with its downstream checks                 sample of
+                                           24,570 faults
+Transient recovery of alarmed RSA-2048     339 of 342       95%         ``campaign-recovery``
+runs, 2,000 flips                          (99.1%)
+lkb_fadd alone, worst slack at 480 MHz     +266.8 ps        0           ``synth-fadd``
 One PE alone, worst slack at 480 MHz       +241.5 ps        0           ``synth-pe``
-Reduced top level, worst slack at 480 MHz  +20.7 ps         0           ``synth-reduced``
-Whole design, worst slack at 480 MHz       -12.2 ps         0           ``synth``
+Reduced top level, worst slack at 480 MHz  +210.6 ps        0           ``synth-reduced``
+Whole design, worst slack at 480 MHz       +88.7 ps         0           ``synth``
 =========================================  ===============  ==========  ====================
 
 The pair figures are the median distance between the issues of successive
@@ -150,14 +169,15 @@ p and q multiplication pairs; the architecture's estimates are 214 and 418
 cycles. The limit of a retry is the specification's one multiplication plus
 100 cycles (126 + 100 at s = 32, 228 + 100 at s = 64). A retry's cost is the
 number of cycles the pair needs to commit beyond the same pair without the
-fault, at the worst fault point: ``chainretry`` sweeps the fault every 8
-cycles through both multiplications of a pair, on both chains. An alarm that
-names one chain retries that chain alone; any other alarm still flushes and
-retries both (see the known issues).
+fault, at the worst fault point: ``chainretry`` and ``chainsrc`` sweep the
+fault every 8 cycles through both multiplications of a pair, on both chains.
+An alarm that names one chain retries that chain alone. Any other alarm
+flushes both and issues both again, and the two overlap as they did before,
+so a full flush costs about the same as the retry of one chain. At s = 32 the
+ring buffer holds no word, so it has no fault point there.
 
-``synth-reduced`` and ``synth-fadd`` were run on the current RTL. ``synth``
-and ``synth-pe`` were not run again after the retry of one chain and the
-lkb_seq hardening; the PE's RTL has not changed since.
+``synth``, ``synth-reduced`` and ``synth-fadd`` were run on the current RTL.
+``synth-pe`` was run on the current PE RTL.
 
 Recovery campaign
 -----------------
@@ -177,11 +197,11 @@ elaborated design by ``dv/campaign/gen_state.py`` at build time:
 ===============  ==========  ================================================
 Group            Bits        Registers
 ===============  ==========  ================================================
-array            37,122      lkb_mmarray except the two groups below
+array            37,203      lkb_mmarray except the two groups below
 accumulator      21,760      each PE's product register, carried high part
                              and lkb_mmpe_acc
 residue          15,640      lkb_resid and the PE residue checks
-sequencer        1,466       lkb_seq
+sequencer        1,484       lkb_seq
 ===============  ==========  ================================================
 
 Each group gets 500 flips, uniform over its bits and over the cycles of the
@@ -235,39 +255,29 @@ for example the flips that a stopped run left unclassified. ``CAMP_RUN``
 names the run's folder, so that two parts of one campaign can run side by
 side on the same fault-free runs and slots.
 
-The last run, on the current RTL with ``CAMP_PARALLEL_full=4``, was stopped
-after 61 minutes on a heavily shared machine, with 1,917 of the 2,000 runs
-classified:
+The last run, on the current RTL with ``CAMP_PARALLEL_full=7``, classified
+every one of the 2,000 flips in 55 minutes of wall time (14,477 s of
+processor time in the forked runs):
 
-===========  =====  =========  =========  =====  =====  ====  ==========
-Group        Flips  No effect  Recovered  Fault  Wrong  Hang  Unfinished
-===========  =====  =========  =========  =====  =====  ====  ==========
-array        500    396        96         0      0      0     8
-accumulator  500    443        46         0      0      0     11
-residue      500    424        55         0      0      0     21
-sequencer    500    326        131        0      0      0     43
-All          2,000  1,589      328        0      0      0     83
-===========  =====  =========  =========  =====  =====  ====  ==========
+===========  ======  =====  =========  =========  =====  =====  ====
+Group        Bits    Flips  No effect  Recovered  Fault  Wrong  Hang
+===========  ======  =====  =========  =========  =====  =====  ====
+array        37,203  500    406        94         0      0      0
+accumulator  21,760  500    453        47         0      0      0
+residue      15,640  500    445        55         0      0      0
+sequencer    1,484   500    354        143        3      0      0
+All          76,087  2,000  1,658      339        3      0      0
+===========  ======  =====  =========  =========  =====  =====  ====
 
-Every classified run that raised an alarm recovered (328 of 328, target 95%),
-and no run released a wrong output or hung. 1,886 runs converged early. The
-retry cost had a median of 128 cycles and a maximum of 234 over the 318
-recovered runs that converged. The one run over the limit of 226 (a flip of
-the array's ``slot_chain_reg``) raised ARR_CTL, which flushes both
-multiplications in flight. Ten converged runs were carried to the end, and
-each repeated every later fault-free commit and ended correctly. The 198
-flips that the run before left unclassified were among them, and 162 of
-those are now classified, all 106 alarmed ones recovered.
-
-The 83 unfinished runs are long by nature. 36 are converged runs carried to
-the end, 34 flip a bit of the public exponent's row (``row_reg[2]`` of either
-window decoder), which is read only in the verification at the end of the
-job, and 13 flip a slot tag's code bit, which stays in the digest until the
-slot is written again. The forked runs that finished took 1,833 s of
-processor time, the four parents 1,041 s, and the unfinished runs need about
-16 million more cycles, about 12,800 s at the 1,250 cycles per second that
-the model ran at. The peak memory of all campaign processes together was
-255 MB (proportional set size, 260 processes).
+Of the 342 runs that raised an alarm, 339 recovered (99.1%, target 95%),
+and no run released a wrong output or hung. 1,929 runs converged early, and
+47 of them were carried to the end, where each repeated every later
+fault-free commit and ended correctly. The retry cost had a median of 128
+cycles and a maximum of 210 over the 323 recovered runs that converged,
+within the limit of 226. The three runs that did not recover flip bit 16 of
+the public exponent's row (``row_reg[2]`` of either window decoder). Each
+raised the same SEQ alarm again after every rollback and ended in FAULT with
+nothing released.
 
 An earlier run, on the RTL before the lkb_seq hardening and the retry of one
 chain, classified 1,864 runs before it was stopped. Of its 342 alarmed runs,
@@ -290,31 +300,32 @@ Detection coverage
 
 ``make detect`` measures which share of the single stuck-at faults of one
 synthesized PE and of lkb_fadd raise an alarm before the result they corrupt
-is consumed. Each unit is synthesized alone (``make synth-pe``,
-``make synth-fadd``), its netlist is flattened by Yosys with no optimisation
-pass, and its ports are recorded cycle by cycle in a full-size top-level run
-with random operands. ``scripts/detect.py`` builds a kyupy technology library
-from the ASAP7 Liberty functions and simulates every fault against the
-trace, thousands of faulty machines side by side in one kyupy circuit, each
-with its own injection gate. Machine 0 carries no fault and must reproduce
-the recorded outputs in every cycle, or the run fails. The faults are stuck-at
-0 and 1 on every cell pin except clocks, and a net with one reader counts
-once. Every flop starts at 0, and reset is held for the first cycles of the
-trace. The propagation loop is our own numba loop over 64-bit words on kyupy's
-operation list, because kyupy's kernel was too slow for the whole fault
-list; 100 cycles of every batch also run through kyupy's kernel and must
-agree.
+is consumed. The unit is synthesized (``make synth-pe``,
+``make synth-fadd-detect``), its netlist is flattened by Yosys with no
+optimisation pass, and its ports are recorded cycle by cycle in a full-size
+top-level run with random operands. Flattening leaves chains of assignments
+between port aliases, and kyupy drops the links of a chain longer than two,
+so ``opt_clean -purge`` joins them with every cell kept, and a net that is
+read but not driven fails the run. ``scripts/detect.py`` builds a kyupy
+technology library from the ASAP7 Liberty functions and simulates every
+fault against the trace, thousands of faulty machines side by side in one
+kyupy circuit, each with its own injection gate. Machine 0 carries no fault
+and must reproduce the recorded outputs in every cycle, or the run fails.
+The faults are stuck-at 0 and 1 on every cell pin except clocks, and a net
+with one reader counts once. Every flop starts at 0, and reset is held for
+the first cycles of the trace. The propagation loop is our own numba loop
+over 64-bit words on kyupy's operation list, because kyupy's kernel was too
+slow for the whole fault list; 100 cycles of every batch also run through
+kyupy's kernel and must agree.
 
-A fault corrupts a result when a result port of the unit differs from the
-fault-free machine in a cycle where the result is valid. It is detected when
-an alarm of the unit, or a parity check of the unit that takes the word,
-fires early enough to stop the commit of the operation that consumes the
-result (``dv/detect/pe.json`` and ``fadd.json`` list the ports, checks and
+A fault corrupts a result when a result port differs from the fault-free
+machine in a cycle where the result is valid. It is detected when an alarm,
+or a parity check of the unit that takes the word, fires early enough to
+stop the commit of the operation that consumes the result
+(``dv/detect/pe.json`` and ``fadd.json`` list the ports, checks and
 consumers). A machine is no longer watched once its first alarm takes effect,
 so a fault that alarms before it corrupts anything counts as "alarm only"
-and not as detected. That makes the figure a lower bound. lkb_resid's end
-check and write-path residue are outside both units and are not modelled, so
-a corruption that only they would catch counts as missed.
+and not as detected. That makes the figure a lower bound.
 
 The PE is PE 16 of the full-size array, recorded in test ``detect`` (six
 MONTMUL jobs at random lengths, two of them putting the fix pass in PE 16,
@@ -326,21 +337,52 @@ three cores. Most misses are on the fix-pass quotient register ``qf_data``
 and on the valid flags of the links, results and quotients, whose checks lie
 outside the PE.
 
-lkb_fadd (12,350 cells) is recorded in test ``detect_fadd``: MONTMULs on
-random moduli and an RSA_CRT job, 10,682 cycles covering every opcode that
-jobs issue. Of 80,560 faults (64,870 after collapsing), 2,539 are detected,
-10,502 missed, 21,945 have no effect and 29,884 alarm only, so coverage is
-19.47% against the target of 99%. An earlier run on the RTL before
-``alarm_one`` gave 19.59%, and 58.41% when the faults that alarm before they
-corrupt were counted as detected, still far short. The misses lie in the
-write path after the lane compare, the next-value logic of the guarded
-control registers, the read requests and the N' operand registers; each is
-printed in ``build/detect/fadd.report``.
+lkb_fadd is measured together with the units that check its results.
+The wrapper's own timing report is not a figure of the design, because the
+wrapper's ports carry the top level's input delays, and it fails at 480 MHz
+on paths from them.
+``dv/detect/lkb_fadd_detect.v`` holds lkb_fadd, lkb_opmem and lkb_resid,
+connected as in lkb_top, and ``make synth-fadd-detect`` synthesizes it with
+the keep list of every synthesis, so lkb_fadd stays a hierarchy of its own
+and only its cells get faults. Every input that does not come from lkb_fadd
+is replayed from test ``detect_fadd`` (MONTMULs on random moduli and an
+RSA_CRT job, 10,682 cycles covering every opcode that jobs issue). The
+fourteen SRAM macros are cut out of the netlist, and ``scripts/detect.py``
+models them for every machine: it rebuilds the fault-free contents from the
+recorded writes, which begin with the sweep, and checks every fault-free read
+against the trace. A machine that reads another row or bank than the
+fault-free one gets what that row holds, so a read of a wrong address reaches
+the slot tags of lkb_resid. lkb_opmem's read-data and sideband registers have
+no reset, so they are compared with the trace from their first load.
+
+Here a fault corrupts a result when something that leaves the three units
+differs from the fault-free machine: a bank write, the flags and done chain
+to lkb_seq, ``op_end`` to lkb_fmgr, the rows returned to the array or
+lkb_seq, the tag residues to the array, or the host port. It is detected
+when ``alarm_valid`` of lkb_fadd, lkb_resid or lkb_opmem rises no later than
+lkb_fmgr's next commit decision. An alarm that names one chain while the
+other chain has an operation in flight is not credited, because lkb_fmgr
+then lets the other chain commit. The report gives the alarm sources of each
+detected fault, with a count per source.
+
+lkb_fadd runs as two copies in lockstep (``design.rst``). On a random sample
+of 24,570 of its 132,116 collapsed faults the coverage is 100.00%: 1,231
+detected, none missed, 8,437 with no effect and 14,902 alarm only, every
+detection by lkb_fadd's own compare. The 95% upper bound on the share of
+misses is 0.24%. The sample ran on the RTL before the last timing change of
+lkb_fadd, and the whole list did not finish (known issues). Before this
+harness credited lkb_resid and lkb_opmem, the whole list was run with
+lkb_fadd's own alarms only, on the final RTL of lkb_fadd and with the
+flattening before the fix of the assignment chains, and gave 100.00% as well:
+12,132 detected, none missed, 44,275 with no effect and 75,305 alarm only of
+131,712 faults, in 90 minutes on three cores. The same sample measured on the
+single copy gave 39.63%, 1,325 of its 1,375 detections by lkb_resid, against
+19.47% with lkb_fadd's own alarms alone.
 
 CI runs ``make detect-sample``, 300 faults of each unit drawn with a fixed
-seed. The PE sample meets the target. The lkb_fadd sample misses it and is
-reported as a known issue rather than a failure; any other failure of either
-sample, such as a trace the netlist does not reproduce, fails CI.
+seed, and fails if either misses the target or its fault-free machine does
+not reproduce the trace. On the final RTL the lkb_fadd sample has 8 faults
+that corrupt a result, and all 8 are detected.
 
 Mutants
 -------
@@ -376,71 +418,96 @@ Known issues
 Each line is a test that fails, a target that is missed, a feature that is
 not built yet, or a weakness found by a probe or by reasoning.
 
-- An alarm that cannot be tied to one chain still flushes both
-  multiplications in flight, so its retry costs about a pair: about 237
-  cycles at s = 32 against the specification's 226, and about 441 at s = 64
-  against 328 (``test-datapath-full``). These are the ring buffer, feed, fix
-  bus, ARR_CTL, RES_TAG, ECC, SEQ, VERIFY, lkb_fadd guard, NINV and clash
-  alarms, PE errors in the first two cycles of a pass, and a retry that
-  retires a PE, because the retirement mask may only change with the array
-  idle.
+- A flip of lkb_fadd's destination bank bit during a setup doubling of the
+  q context is caught by the copy compare and retried, but in 4 of 16 fault
+  points of ``test-top-retry`` ``retry_dst_bank`` the job still ends in
+  VERIFY. The main copy's write reaches the wrong bank one cycle before the
+  compare alarm, so it overwrites a row that the retry does not write again,
+  and no tag check sees the damage before the verification. In MODEXP the
+  same flip ended in FAULT at all five fault points, and no run released a
+  wrong value, but a MONTMUL or MODEXP job has no verification to stop such a
+  value. Holding the write for a cycle until the compare has passed would
+  close this.
+- ``test-top-retry`` ``retry_permanent`` fails. A permanent PE fault that
+  starts in the middle of a pass makes the first failure name a later word
+  than the failure of the retry, so the PE is not retired before the second
+  retry, and the third failure aborts the job with FAULT and nothing
+  released. The next job retires the PE and completes correctly. A fault
+  present from the first issue of a pair (``retry_permanent_start``) is
+  retired as specified.
+- When PE errors of both chains arrive in one cycle, the error log records
+  only the error that wins the selection (``retry_two_chains``), although the
+  retry itself covers both.
+- ``test-datapath-full`` ``chainsrc`` fails. A bad feed word of one chain
+  also fails the operand parity of the PEs that forward it down the ring
+  after the other schedule has started, and those errors are not tied to one
+  chain (review cases C6 and C16), so 5 of 20 feed fault points per chain
+  order at s = 32 and 8 of 52 at s = 64 still flush both chains, and
+  ``chainsrc`` does not measure the cost of those points.
+- These alarms are not tied to one chain and still flush both
+  multiplications in flight: SEQ, VERIFY, ARR_CTL other than the result word
+  parity, lkb_fadd's guard and the copy compare of anything but the written
+  data, NINV, clash, ECC on lkb_fadd and exponent reads, a fix word with no
+  fix pass, errors on forwarded words while both schedules run, and a retry
+  that retires a PE. Both multiplications are issued again and overlap as
+  before, so the cost stays near one multiplication: 131 cycles at s = 32 and
+  235 at s = 64 at the worst fault point (``test-datapath-full``,
+  ``chainsrc``). That figure comes from a testbench stand-in for the ECC alarm
+  with its chain tie cleared, not from each of these sources.
 - The failing chain's multiplication runs to its end before its retry, so an
   early fault costs as much as a late one. The lkb_seq formal harness ties
   ``retry_one`` low, so the release checks do not cover a retry of one chain.
-  A rollback that arrives while a re-issue is pending, and two errors of
-  different chains in one cycle, are covered by reasoning only.
-- The stuck-at detection coverage of lkb_fadd is 19.47% against the
-  specification's 99% (``make detect-fadd``), and about 58% if faults that
-  alarm before they corrupt are counted. The write path after the lane
-  compare, the next-value logic of the guarded control, the read requests
-  and the N' operand registers have no check inside lkb_fadd. lkb_resid's
-  write-path residue and slot tags catch part of these outside the unit and
-  are not credited; lkb_resid taps only ``wr_data`` and ``wr_side``, so a
-  wrong ``wr_row`` or ``wr_bank`` is caught only by a later read's slot tag.
-  The guard predicts its parity from the next values, so a fault in the logic
-  that computes them goes unseen, and ``ninv_lo_reg`` and ``ninv_hi_reg`` sit
-  outside the guard.
+  The 4,095-cycle fallback for a dropped operation that never ends (review
+  case C8) is covered by reasoning only.
+- Three runs of the recovery campaign, flips of bit 16 of the public
+  exponent's row register in a window decoder of lkb_seq, end in FAULT rather
+  than a recovery, because the SEQ alarm comes back after every rollback.
+  The cause has not been traced.
+- The campaign's digest leaves out the datapath units' state. Its shortcut
+  rests on two successive matches after every operation in flight at the
+  flip has committed, and on the 2.5% of converged runs that are carried to
+  the end. A run shifted by an odd number of cycles never converges, because
+  the phase bits stay in the digest, so it runs to the end.
+- The stuck-at detection coverage of lkb_fadd with its downstream checks
+  (``make detect-fadd``) was measured on a random sample of 24,570 of the
+  132,116 collapsed faults, not on the whole list, and on the RTL before the
+  last timing change of lkb_fadd (the zero detect of the lanes and the PRODNT
+  bit). The whole list was run only by the earlier harness that simulated
+  lkb_fadd alone. The harness credits neither an alarm that names one chain
+  while the other chain has an operation in flight nor lkb_fmgr's own
+  ``op_end`` failure, so its figure is a lower bound.
+- Inside lkb_fadd, the compare of the two copies raises its alarm a cycle
+  after the output that differs. The commit follows at least two cycles
+  after ``done`` and three after the last write in the recorded trace, and
+  no assertion checks that margin. A compare alarm names word 0, not the
+  word index. The alarm that names one chain when only the written data
+  differs has no test with two multiplications in flight. A stuck input net
+  ahead of both copies (a ``rd_data`` bit, for example) corrupts both alike
+  and is seen only by lkb_resid.
 - The PE meets the detection target (99.14%), but 601 faults are missed.
   Inside the PE, ``qf_data_reg`` has no parity, the valid flags and
   ``u_ctl.emit_words_reg`` have no check, ``u_ctl.words`` is an input of the
   duplicate control so the duplicate cannot see a fault on it, and link word
   0 to the next PE has no parity check. The PE trace has no retired
   neighbour.
-- ``make campaign-recovery`` takes several hours, and it has not finished. Runs
-  retried on one chain never match the fault-free digest again and run to
-  the end of the job, about two minutes each, so the last run on the current
-  RTL was stopped with 1,802 of 2,000 runs classified and its target check
-  not passed. The digest leaves out the datapath units' state and relies on
-  convergence at two successive commits after every operation in flight has
-  committed, checked by carrying every 45th converged run to the end.
-- ``test-seq`` fails at seeds 3, 4, 5 and 9 (not the CI seeds 7 and 11) in
-  its ``upset-inflight`` scenario: after a flip of the in-flight count, the
-  rollback restarts after the oldest operation and the re-issued operation
-  differs from the original, so the job ends in FAULT with nothing released.
-- A double flip in lkb_seq's job word still ends the job with FAULT, now
-  under its own tag and with its own slot cleared, although the complemented
-  copy could let it recover.
-- lkb_seq's ``fl_mm_reg``, ``fl_hb_reg`` and ``fl_dst0/1_reg`` are not
-  checked, and a flip of ``fl_chain_reg`` is caught only at the commit. A
-  prepared descriptor flipped in its own issue cycle goes out once and is
-  flushed a cycle later. A state flip in HALT in the cycle an abort arrives
-  loses the abort and leaves lkb_seq halted until reset or zeroize. The
-  cycle and multiplication counters are not protected (a flip gives a wrong
-  cycle count only).
-- Timing is not closed at full size: ``make synth`` misses 480 MHz by
-  12.2 ps at two endpoints of PE 0, on the path from the ring buffer's
-  fall-through select into PE 0's resolve adder (``doc/synthesis.rst``). This
-  is the best of the two full-size runs made before the retry of one chain,
-  and the full size has not been synthesized since. The reduced build
-  (``make synth-reduced``) meets timing with +20.7 ps on the current RTL, on a
-  path of the same family (ring buffer count into PE 0's ``a_par_reg``). Its
-  slack moves between runs of slightly different RTL, from -66.1 ps to
-  +153.0 ps, because the PE maps differently from run to run, so the margin
-  there is not reliable.
-- One PE synthesizes to about 61,600 cells, so the 32 PEs are about
+- A double flip in lkb_seq's job word still ends the job with FAULT under its
+  own tag and with its own slot cleared, although the complemented copy
+  could let it recover. A prepared descriptor flipped in its own issue cycle
+  goes out once and is flushed a cycle later. The cycle and multiplication
+  counters are not protected (a flip gives a wrong cycle count only).
+- The lkb_seq formal harness assumes no commit in the cycle a sequencer
+  alarm is raised, so the dropped commit of that cycle is covered by
+  ``test-seq`` only. ``make formal-seq`` (depth 40) took about two hours on a
+  loaded machine.
+- ``make synth`` meets 480 MHz at full size with only 88.7 ps to spare
+  before placement, on the path from the retirement mask to the AXI4 window
+  (``doc/synthesis.rst``). The PE's slack moves by about 200 ps between runs
+  of nearly the same RTL, so the margin is not reliable.
+- One PE synthesizes to about 61,000 cells, so the 32 PEs are about
   2 million cells against the architecture's estimate of about 300,000 for
   the whole array. The kept checker of the product tree (28,024 cells) is
-  larger than the tree it checks (12,655).
+  larger than the tree it checks (12,655). lkb_fadd doubles with its second
+  copy, from about 12,300 to 25,039 cells (``make synth-fadd``).
 - Hold is not checked, and ``make pnr`` and the gate-level check from X have
   not been run.
 - The first A row of an operation arrives in exactly the cycle its first pass
@@ -449,19 +516,22 @@ not built yet, or a weakness found by a probe or by reasoning.
 - A stuck bit in a PE's own fix-bus input register is reported as FIXBUS, so
   that PE is never retired and its jobs abort. While FIXBUS silences a PE's
   fix pass, that PE's parity errors on operand words of the other
-  multiplication in flight are dropped too.
+  multiplication in flight are dropped too, and that chain now commits,
+  which needs a second, independent fault in the same PE and pass to matter.
 - A parity alarm on operand words that pass through an active PE running no
   pass names the chain of that PE's last pass, which may be the other chain.
+  Such an error is tied to one chain only while one schedule has run alone
+  for three cycles.
 - The PE's counter copies do not report a flip while the counter is idle; the
   next pass reloads both.
-- A flip of lkb_fadd's phase bit raises FADD but is not repaired, so the unit
-  reads on the wrong phase until reset and the job aborts.
-- NINV has no residue prediction. A write fault on N' is caught by the PRODNT
-  that follows, which retries the PRODNT rather than the NINV, so the job
-  aborts.
+- NINV has no residue prediction. A fault inside lkb_fadd on N' is caught by
+  the copy compare. A write fault on N' after lkb_fadd's port is caught by
+  the PRODNT that follows, which retries the PRODNT rather than the NINV, so
+  the job aborts.
 - The write-path residue covers data, not addresses. A flip of the write row,
-  bank or word index after the lanes is seen only by a later tag check, which
-  ends in an abort rather than a recovery.
+  bank or word index inside lkb_fadd is caught by the copy compare, but only
+  after the write (see the first line). After lkb_fadd's port it is seen only
+  by a later tag check, which ends in an abort rather than a recovery.
 - MODEXP and the p and q contexts still build R^2 mod N by about s + 83
   modular doublings each.
 - lkb_seq issues one cycle after a commit; issuing in the commit cycle broke
@@ -473,8 +543,8 @@ not built yet, or a weakness found by a probe or by reasoning.
   hand-written invariant and is not part of CI.
 - Release gating is checked only for 40 cycles after reset (the shortest
   MONTMUL release) and checker soundness has no proof yet (``make formal``).
-- lkb_fadd.v keeps about 610 lines of logic after its split, slightly over
-  the split point, because the pending array results and the flags that the
+- lkb_fadd_core.v keeps about 610 lines of logic, slightly over the split
+  point, because the pending array results and the flags that the
   testbenches and the checker reach stay in it.
 - The netlist check treats a kept module's inputs as live, so a constant
   driven into it from the parent is not seen, and it shows that both copies

@@ -45,7 +45,8 @@ which runs `make lint`, `make elab`, `make test` and `make mutants` side by
 side. It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
 the `cryptography`, `kyupy` and `numba` packages, OpenSSL's libcrypto headers
 (`libssl-dev`), ccache, and the OpenROAD flow scripts with the ASAP7 platform
-in `$FLOW_HOME`, because the detection sample synthesizes one PE and lkb_fadd.
+in `$FLOW_HOME`, because the detection sample synthesizes one PE, and
+lkb_fadd with the units that check it.
 `.ci/run` installs the packages and then runs it.
 
 ## Features and status
@@ -65,12 +66,14 @@ Working and tested at the top level:
   name the PE, and a fix-bus check that never names one.
 - Residue end checks of every multiplication, residue prediction of every
   vector result, a residue check of every written word at the SECDED encoder,
-  slot tags on every read stream, duplicated carry chains and guarded control
-  in lkb_fadd, SECDED on every word and on the job state, and a sequencer with
-  complemented counter copies, checkpoints and rollback.
+  slot tags on every read stream, two copies of lkb_fadd in lockstep with
+  every output compared, SECDED on every word and on the job state, and a
+  sequencer with complemented copies of its counters, step frame and flight
+  records, checkpoints and rollback.
 - Retry, PE retirement, abort, the abort threshold and lock, zeroize with
   cancel, and the 16-entry error log. An alarm that names one of two
-  multiplications in flight retries that one alone while the other commits.
+  multiplications in flight (PE, ring buffer, feed, fix bus, result word, tag
+  and ECC alarms) retries that one alone while the other commits.
 - AXI4-Lite registers with job and completion queues and the interrupt, and
   the AXI4 window onto HB with its access rules. `sw/lkb_pka_regs.h` is the
   register header.
@@ -81,12 +84,13 @@ Fault campaigns, outside CI with a small sample of each in CI:
 
 - `make campaign-recovery` flips 2,000 single bits of array, accumulator,
   residue and sequencer state during RSA-2048 jobs, each run forked from the
-  fault-free simulation at its flip. Its last run was stopped with 1,802 runs
-  classified: all 229 alarmed runs recovered and none released a wrong
-  output, but the whole campaign has not finished.
-- `make detect` measures stuck-at detection coverage of one synthesized PE
-  and of lkb_fadd with kyupy. The PE meets the 99% target; lkb_fadd misses
-  it (`doc/verification.rst`).
+  fault-free simulation at its flip. Its last run classified all 2,000: 339
+  of the 342 alarmed runs recovered, three ended in FAULT, and none released
+  a wrong output or hung.
+- `make detect` measures stuck-at detection coverage of one synthesized PE,
+  and of lkb_fadd together with the units that check its results, with
+  kyupy. Both meet the 99% target, lkb_fadd on a sample of its faults
+  (`doc/verification.rst`).
 
 Not built yet: line and branch coverage, layout and the gate-level check.
 SymbiYosys proofs cover the job queue, release gating and one mutant's
@@ -102,14 +106,16 @@ equivalence only (`make formal`, outside CI).
 | 2,048-bit multiplication, one PE retired | 234 cycles | 520 | `make test-top-perf` |
 | RSA-2048 CRT signature, one PE retired | 335,427 cycles | 720,000 | `make test-top-perf` |
 | RSA-4096 CRT signature, one PE retired | 1,210,619 cycles | 2,900,000 | `make test-top-perf` |
-| Retry of one chain of a pair, s = 32 and s = 64 | 129 and 231 cycles | 226 and 328 | `make test-datapath-full` |
-| Transient recovery after an alarm, RSA-2048 (1,802 of 2,000 runs classified) | 229 of 229 | 95% | `make campaign-recovery` |
+| Retry of one chain of a pair after a PE alarm, s = 32 and s = 64 | 129 and 231 cycles | 226 and 328 | `make test-datapath-full` |
+| Retry of both multiplications after a full flush, s = 32 and s = 64 | 131 and 235 cycles | 226 and 328 | `make test-datapath-full` |
+| Transient recovery after an alarm, RSA-2048, 2,000 flips | 339 of 342 (99.1%) | 95% | `make campaign-recovery` |
+| Retry cost in the recovery campaign, worst run | 210 cycles | 226 | `make campaign-recovery` |
 | Stuck-at detection coverage, one PE | 99.14% | 99% | `make detect-pe` |
-| Stuck-at detection coverage, lkb_fadd | 19.47% (missed) | 99% | `make detect-fadd` |
+| Stuck-at detection coverage, lkb_fadd with its downstream checks (sample of 24,570 faults) | 100.00% | 99% | `make detect-fadd` |
 | One PE alone, worst slack at 480 MHz, slow corner, before placement | +241.5 ps | 0 | `make synth-pe` |
-| Reduced top level (4 PEs), worst slack at 480 MHz | +20.7 ps | 0 | `make synth-reduced` |
-| Whole design, worst slack at 480 MHz | -12.2 ps at 2 endpoints (missed) | 0 | `make synth` |
-| Whole design, cells | 2,184,297 | | `make synth` |
+| Reduced top level (4 PEs), worst slack at 480 MHz | +210.6 ps | 0 | `make synth-reduced` |
+| Whole design, worst slack at 480 MHz | +88.7 ps | 0 | `make synth` |
+| Whole design, cells | 2,189,729 | | `make synth` |
 
 `doc/verification.rst` lists every test target and the known issues, and
 `doc/synthesis.rst` the timing paths and their fixes.
