@@ -149,6 +149,13 @@ engine read raises an ``ECC`` alarm naming the bank and word address, and the
 returned data is then undefined. On a host read it gives SLVERR and is counted
 in the uncorrectable counter, and it raises no alarm.
 
+The alarm also carries the chain bit of the read's sideband. ``alarm_one`` is
+set when every failing word of the cycle was read on one of the four array
+ports (ARR_A to ARR_N) and they all name one chain, because those words go to
+one multiplication of that chain and nowhere else. A failing word on an
+lkb_fadd port or on SEQ_E clears it. The exponent words drive the windows of
+both chains, so an error there always flushes both.
+
 Write residue
 ~~~~~~~~~~~~~
 
@@ -232,8 +239,8 @@ PRODNT    D = (A·B + 1) / 2^64, len_d = len_a + len_b - 2. The low 64 bits of A
 ADD       D = A + B mod 2^(32 len_d); flag_neg is the carry out
 SUB       D = A - B mod 2^(32 len_d); flag_neg is the borrow out
 CMP       No write. flag_lt = (A < B), flag_eq = (A == B)
-DBL       A is a signed value of len_d = len_n + 1 words with |A| < N.
-          D = 2A - N if A >= 0, else 2A + N, so |D| < N again
+DBL       A is a signed value of len_d = len_n + 1 words with \|A\| < N.
+          D = 2A - N if A >= 0, else 2A + N, so \|D\| < N again
 NORM      A signed as for DBL. D = A + N if A < 0, else A; len_d = len_n
 CANON     0 <= A < 2N. D = A - N if A >= N, else A; len_d = len_n
 MSUB      0 <= A, B < N. D = A - B mod N; len_d = len_n
@@ -321,7 +328,7 @@ modulo 2^16-1, so lkb_resid checks
 
     |A|·|B| + (|Q|·|N'| + |q_f|)·|N| = |T'|        (mod 2^16-1)
 
-where |Q| is the sum of the q_i. This identity holds for any iteration count,
+where \|Q\| is the sum of the q_i. This identity holds for any iteration count,
 so lkb_mmarray also checks, before its last result word leaves, that exactly m
 iterations ran and that every pass and the fix pass emitted the word count
 their lengths give (``ARR_CTL`` alarm). Each pass of a PE obeys
@@ -436,8 +443,8 @@ The fix pass is checked with
 
     |T'| = |T_m| + |q_f|·|N|        (mod 2^16-1)
 
-which holds because T_m + q_f·N is exactly T'·2^64. |T_m| is summed from the
-link words as they arrive, |N| from the fix-bus words, and |q_f| from the two
+which holds because T_m + q_f·N is exactly T'·2^64. \|T_m\| is summed from the
+link words as they arrive, \|N\| from the fix-bus words, and \|q_f\| from the two
 multiplier registers once they hold q_f. The residues are kept in carry-save
 form (the carry out of bit 15 goes to bit 0), and the check adds the
 complement of the expected value and tests the pair for zero, so no 16-bit
@@ -502,6 +509,19 @@ round reads, and it holds at most W − 2·NUM_PE words, or
 MAX_WORDS + 3 − 2·NUM_PE (67 in the full build) for every mask the array
 accepts. While it is empty, words pass straight through, so a period of
 2·NUM_PE needs no storage.
+
+PE 0 resolves its quotient from the head word in the cycle it arrives, so
+everything slot 0 takes from the head comes from flops. The oldest stored word
+is read into a head register a cycle before it is needed, and the schedules
+give their head outputs (active, first word, zero round) one cycle early. The
+array registers them, together with one select for the fall-through word and
+one for the stored word, so the head word is one AND-OR gate behind the output
+of slot NUM_PE-1 and the head register.
+Each of these flops is compared every cycle with the signal it copies (the
+empty flag with the count, the head outputs with the schedules' own, the
+selects with the head state), and a mismatch raises ``ARR_CTL``. The stored
+words keep their parity through the head register, which is checked when the
+word is taken.
 
 Retirement
 ~~~~~~~~~~
@@ -598,8 +618,9 @@ parity
 Fix bus parity, at the array  FIXBUS                  chain
 and at the fix PE's input
 Iteration and word counts,    ARR_CTL                 chain
-duplicated counters, lengths,
-issue to a busy chain
+duplicated counters,
+lengths, issue to a busy
+chain
 ============================  ======================  ==============================
 
 Only the first four may lead to retirement. The chain of a PE alarm is the
@@ -649,12 +670,56 @@ ring as the second of a new pair, about 107 cycles after it started. The
 worst cases measured by ``chainretry`` (``make test-datapath-full``) are
 given in ``verification.rst``.
 
-The array ties an alarm to one chain with ``alarm_one``. It is set only when
-every error of the cycle is a PE error (PE_CSA, PE_REG, PE_QADD, PE_PASS)
-from PEs that ran a pass of the named chain in the two cycles before, and no
-ring, feed, fix-bus or control error is present. The errors report on those
-two cycles, and a PE between passes forwards operand words of either chain
-under the chain of its last pass, so an error there is not tied to a chain.
+The array ties an alarm to one chain with ``alarm_one``. It is set when every
+error of the cycle checks data that belongs to one operation of the named
+chain:
+
+=================================  ============================================
+Error                              Chain it belongs to
+=================================  ============================================
+PE_CSA, PE_REG, PE_QADD, PE_PASS   The chain of the PE's pass, if the PE ran
+                                   that pass in both cycles the error reports
+                                   on
+RING, ring buffer word parity      The chain whose round pops the word
+FEED, feed register parity         The chain whose schedule loaded the B and Ñ
+                                   words
+FEED, A word parity                The schedule that holds the word
+FIXBUS, at the array register      The chain of the fix pass, if a fix word
+                                   was loaded (``fix_live_reg``)
+FIXBUS, at a PE's fix input        The chain of that PE's fix pass
+ARR_CTL, result word parity        The chain that emitted the word
+PE errors in the first two cycles  The chain whose schedule ran, if only one
+of a pass or between passes, and   schedule ran in this cycle and the two
+RING and FEED from a retired       before
+slot's bypass
+=================================  ============================================
+
+Every other error clears ``alarm_one`` for the cycle, so that alarm flushes
+both chains. These are a fix-bus word with no fix pass, every other ARR_CTL
+check, and the errors of the last row while both schedules run. A PE between
+passes forwards operand words of either chain under the chain of its last
+pass, and a retired slot records no chain at all. While one schedule runs
+alone, every word in the ring belongs to its operation, or to the last round
+of the other operation after all its passes have ended, where nothing reads
+it any more. A tied alarm carries the chain it is tied to, not the slot's
+recorded chain. A bad feed word keeps its wrong parity as it travels
+on, so PEs between passes further down the ring report it again. When that
+happens while both schedules run, the fault flushes both chains even though
+the first error was tied. The ARR_CTL checks watch the schedules, the ring buffer
+pointers, the result stream and the issue, which both chains share. A wrong
+count there can place a pass, a read or a result word of the other
+operation, and a shift by whole words does not
+change a residue, so the other chain's own end check could miss it.
+
+The words that the tied errors check are used by the one operation only.
+The ring buffer holds the words of one operation's rounds at a time, each
+round's B and Ñ words and A words reach only that round's passes, and only
+one fix pass uses the bus. A pointer fault of the ring buffer or a fault in
+one schedule can still reach the other operation, but it does so whether or
+not a parity error is seen, and the other operation's own checks (its PE
+checks, its end check and its ARR_CTL counts) stop it from committing either
+way.
+
 Because one alarm record is sent per cycle, the flag also covers the errors
 that lost the priority selection.
 
@@ -684,13 +749,65 @@ is checked on its own in ``lkb_fadd_guard``:
 
 Either failure raises ``FADD`` naming the current word. CMP writes nothing,
 so it has no residue check, and this second derivation of its flags is what
-covers it. Note that a flip of the phase bit is detected but not repaired: the
-unit then reads on the wrong phase until reset, and the job ends in an abort.
+covers it.
+
+The zero accumulator takes a zero flag that each lane detects from its adder
+inputs without the carry chain (the sum is zero exactly when the carry into
+every bit equals that bit's propagate). A zero detect after the 32-bit adder
+did not fit in the cycle.
 
 A lane mismatch or a parity error of one result word belongs to the chain of
 that word, and lkb_fadd sets ``alarm_one`` with such an alarm. The guard, the
 N' engines, a pending-result clash and the extra-word and zero checks come
 from control that both chains share, and their alarms never set it.
+
+Everything above is one copy of the unit, ``lkb_fadd_core``, and lkb_fadd runs
+two of them in lockstep on the same inputs. The main copy drives every output.
+The check copy drives nothing, and its outputs are compared with the main
+copy's every cycle. The compare sees what the lane compare cannot, because both
+lanes of one copy share it: the control registers and the logic that computes
+their next values, the lane selects, the read requests, the N' operand
+registers, the flags, ``vec_branch``, ``vec_high`` and the write path after the
+lane compare (check stage, row packer and write register). It reads the
+output ports themselves, so a stuck output flop is seen too. The second copy
+doubles the unit: ``make synth-fadd`` gives 12,306 cells for each copy and 427
+for the compare and the phase vote.
+
+=====================================================  ==========================================
+Compared output                                        When
+=====================================================  ==========================================
+``rd_req``, ``wr_req``, ``done``, ``done_chain``,      Every cycle
+flags, ``vec_branch``, ``vec_high``, ``ready``,
+``idle``
+``rd_bank``, ``rd_row``, ``rd_side`` of one port       When either copy requests on that port
+``wr_bank``, ``wr_row``, ``wr_side``, ``wr_data``      When either copy writes
+=====================================================  ==========================================
+
+Addresses and data hold their last values between requests, which is why they
+are compared only with a request. The compare is registered, so its alarm comes
+a cycle after the output that differs. That is still ahead of the commit of
+the operation that uses it. In the trace of ``make detect-fadd``, lkb_fmgr
+decides every commit two cycles after ``done`` and at least three after the
+operation's last write, and reads end earlier still.
+
+The alarm of the compare is a ``FADD`` record with the chain and slot of the
+check copy's write, or of its A read, or else its ``done_chain``, and word 0.
+Written data that differs while the request, address and side agree belongs to
+the chain of that word, as a lane mismatch does, and sets ``alarm_one``. Any
+other difference comes from control that both chains share. Either copy's own
+checks still raise their alarms. lkb_fadd passes the main copy's record first,
+then the check copy's, then the compare's, and sets ``alarm_one`` only when
+every alarm of the cycle sets it and all of them name the same chain. For
+example, a stuck carry in the main copy's main lane gives a lane mismatch with
+``alarm_one`` in the cycle of the write and a data difference with
+``alarm_one`` in the next, so the retry stays with that chain.
+
+The phase bit is repaired rather than only detected. lkb_fadd keeps a third
+copy of it, complemented, next to the two copies in the cores. A flipped phase
+bit in one core raises ``FADD`` through its guard and the compare, and when
+the three disagree at the flush that follows, every copy takes the majority.
+The cores load the vote only while the copies disagree, so a fault in the
+voter alone cannot move both phases together.
 
 For the residue prediction in lkb_resid, lkb_fadd reports two values that are
 valid from ``done`` until the next issue:
@@ -705,11 +822,12 @@ Output            Value
                   (0 to 2, because MSUB adds three operands)
 ================  ==================================================================
 
-The two lanes, the two N' engines and ``lkb_fadd_guard`` are modules of their
-own that synthesis must keep as separate hierarchies, so that no copy is
-merged with the logic that it checks.
+The two copies of ``lkb_fadd_core``, and inside each the two lanes, the two N'
+engines and ``lkb_fadd_guard``, are modules of their own that synthesis must
+keep as separate hierarchies, so that no copy is merged with the logic that it
+checks.
 
-The rest of the unit is split into plain submodules that synthesis may flatten.
+The rest of a copy is split into plain submodules that synthesis may flatten.
 ``lkb_fadd_read`` issues the row reads of a pass and holds the operand rows
 with their parity, ``lkb_fadd_decode`` turns the opcode and the results of a
 first pass into the setup of the next pass and the lane controls, and
@@ -721,9 +839,9 @@ Residues (lkb_resid)
 lkb_resid accumulates residues of every read stream and of the write stream,
 sums the q_i of each chain and checks at ``op_end``:
 
-- MM: |A|·|B| + (|Q|·|N'| + |q_f|)·|N| = |T'|, with |N| and |N'| the tags of
+- MM: \|A\|·\|B\| + (\|Q\|·\|N'\| + \|q_f\|)·\|N\| = \|T'\|, with \|N\| and \|N'\| the tags of
   the context's N and N' slots;
-- PROD: |A|·|B| = |D|; PRODNT: |A|·|B| + 1 = |D|;
+- PROD: \|A\|·\|B\| = \|D\|; PRODNT: \|A\|·\|B\| + 1 = \|D\|;
 - every tag check of every stream of the operation.
 
 - every vector operation other than CMP and NINV: the predicted residue of
@@ -775,10 +893,14 @@ the slot whose tag failed). The detail field of ``RES_MUL`` gives the reason
 in bits 15:12 (1 product identity, 2 vector prediction, 3 write path) and the
 slot in bits 5:0.
 
-``alarm_one`` is set with a ``RES_MUL`` alarm when no tag check failed in the
-same cycle, because the end check belongs to the operation that just ended. A
-tag mismatch can come from a bank or address select that both chains use, so
-``RES_TAG`` never sets it.
+``alarm_one`` is set when every check that fails in the cycle names the same
+chain. The end check belongs to the operation that just ended. A tag check
+belongs to the operation that read the stream, whose chain the sideband
+carries, because each stream is summed and checked on its own. A bank or
+address select that both chains use can fail reads of both, but every read
+of the other chain is checked against its own tag, so that chain alarms for
+itself before it can commit. A flipped chain bit in a sideband moves one
+row's residue to the other chain's sum, which then fails as well.
 
 The 64 valid bits of the slot tags share one extended Hamming word (64 data
 and 8 check bits) that is decoded every cycle. Readers get the corrected bits,
@@ -940,6 +1062,21 @@ of the datapath is all committed and becomes the restart point. On
 issues again from the oldest. With a window active it first reads the current
 rows again in line.
 
+The count of operations in flight decides which checkpoint an issue or a
+commit writes, so there it is read from both of its copies. An operation
+issues only while the two copies agree. lkb_fmgr never commits with nothing
+in flight, so at a commit one flipped bit can be decoded: the count is two
+when either copy says two, and one otherwise. A flipped count therefore
+raises SEQ but never moves the restart point past an operation that has not
+committed.
+
+lkb_seq takes a commit only while it runs. Its alarm leaves through a
+register, so lkb_fmgr can still commit in the cycle the alarm reaches it,
+when lkb_seq has already halted. lkb_seq drops that commit, and the rollback
+issues the operation again. The second run gives the same result because no
+operation writes a slot it reads, and the count of committed operations
+stays right because the dropped commit was never counted.
+
 A retry of one chain (``op_retry`` with ``retry_one``) restores nothing. The
 descriptor of each operation in flight is kept with a parity bit beside its
 checkpoint, and lkb_seq issues the named chain's descriptor again as soon as
@@ -1023,6 +1160,13 @@ Copy                              Check
                                   issued in the cycle of a flip is flushed by the
                                   alarm one cycle later.
 ``inflight_b_reg``                The count of operations in flight, held inverted.
+                                  An issue needs both copies to agree (see Rollback).
+``u_flight_mirror``               The record of each operation in flight (chain,
+                                  MM or not, HB access, destination slot), held
+                                  inverted in ``lkb_seq_mirror`` and compared for
+                                  the operations in flight. A record that differs
+                                  from its copy also holds back a join and the
+                                  exponent reads in the cycle of the flip.
 ``fl_veri_b_reg``, ``eq_b_reg``   The verification flag of each operation in flight
                                   and the captured ``flag_eq``, held inverted and
                                   compared while an operation is in flight. A
@@ -1044,13 +1188,19 @@ operations in flight are flushed and issued again from the checkpoint, and
 the job ends with the right result.
 
 A state code with one flipped bit is one bit away from exactly one valid
-code, because the codes are at distance 3. Where no operation can be rolled
-back (IDLE, CHK, CLEAR, CLRW, OPEN and DONE) lkb_seq goes to that code in the
+code, because the codes are at distance 3. Where no operation is in flight
+(IDLE, CHK, HALT, CLEAR, CLRW, OPEN and DONE) lkb_seq goes to that code in the
 next cycle instead of raising SEQ, because lkb_fmgr answers an alarm outside a
 job with a flush alone, and lkb_seq would then stay halted. The step of that
-state is one cycle late, so a completion may be pushed a cycle later. In PREP,
-ISSUE, EREAD and HALT a flip still raises SEQ, because a commit, retry or abort
-arriving in that cycle would otherwise be lost.
+state is one cycle late, so a completion may be pushed a cycle later. A code
+next to HALT takes a retry or abort of its own cycle as HALT would. In PREP,
+ISSUE and EREAD a flip still raises SEQ, because a commit arriving in that
+cycle would otherwise be lost.
+
+An abort is never lost. lkb_fmgr sends nothing after it, so lkb_seq takes it
+in every state that takes a retry (PREP, ISSUE, EREAD, HALT, a code next to
+HALT and a code that cannot be put right), and the abort wins over an alarm
+raised in the same cycle, which is then not reported.
 
 The exponent reader counts its requests but not its returns. It is busy while
 requests are pending or in its return pipeline, so a flipped counter bit can
@@ -1077,27 +1227,34 @@ Reason  Cause
 8       Microcode words differ
 9       Frame copies differ
 10      Prepared descriptor differs from the step engine
+11      Record of an operation in flight differs from its copy
 ======  ===============================================================
 
 One flipped bit in any lkb_seq register has the outcome below. The tests
 that flip each protected register are ``seq_frame``, ``seq_job``,
-``seq_issue`` and ``seq_state`` of ``make test-top-fault``.
+``seq_issue`` and ``seq_state`` of ``make test-top-fault``, and the
+``upset-inflight``, ``flip-fl-*`` and ``halt-flip-*`` cases of
+``make test-seq``.
 
 ======================================  ==============================================
 Register                                Outcome of one flipped bit
 ======================================  ==============================================
-``state_reg``                           SEQ (4) and rollback in PREP, ISSUE, EREAD
-                                        and HALT. Put right silently in the other
-                                        states, one cycle late.
+``state_reg``                           SEQ (4) and rollback in PREP, ISSUE and
+                                        EREAD. Put right silently in the other
+                                        states, one cycle late, and in HALT the
+                                        retry or abort of that cycle is taken.
 ``pc_reg``, ``dbl_reg``, ``tab_reg``,   SEQ (1 or 8), rollback
 ``win_reg`` and their twin copies
 Frame registers and their copy          SEQ (9), rollback
 ``desc_reg``                            SEQ (10) if it lands before the issue,
                                         rollback. No effect after the issue.
-``inflight_reg``, ``inflight_b_reg``    SEQ (1), rollback
+``inflight_reg``, ``inflight_b_reg``    SEQ (1), rollback to the oldest operation
+                                        in flight
+``fl_chain_reg``, ``fl_mm_reg``,        SEQ (11) in the cycle of the flip, rollback
+``fl_hb_reg``, ``fl_dst0_reg``,
+``fl_dst1_reg`` and their copy
 ``fl_veri_reg``, ``eq_reg`` and         SEQ (1), rollback
 their copies
-``fl_chain_reg``                        SEQ (7) at the commit, rollback
 Held words, the identity copy           Corrected in place, no alarm
 Window rows, the reader's kind and      SEQ (3) when a digit in use differs,
 row index and their copies              rollback and the rows read again
@@ -1106,9 +1263,6 @@ Reader counters and return pipeline     Extra reads of the same row, or a lost r
 ``ck0_reg``, ``ck1_reg`` and parity     No effect unless a rollback uses the
                                         checkpoint before the next commit writes it.
                                         Then SEQ (6), and the job ends with FAULT.
-``fl_mm_reg``, ``fl_hb_reg``,           Not checked. Can let an MM join, or an
-``fl_dst0_reg``, ``fl_dst1_reg``        exponent read start, where the rules forbid
-                                        it, or hold one back.
 ``al_valid_reg``, ``al_reg``            A spurious alarm, recovered by its retry
 ``phase_reg``                           Later jobs start one cycle later
 ``cyc_reg``, ``mc0_reg``, ``mc1_reg``,  A wrong cycle count in the completion or in
@@ -1145,8 +1299,8 @@ Retry of one chain
 
 When both chains have a multiplication in flight and every alarm of a cycle
 names the same chain with its source's ``alarm_one`` set (``arr_alarm_one``,
-``fadd_alarm_one``, ``resid_alarm_one``), lkb_fmgr opens a chain flush
-(``ST_CHAIN``) instead of pulsing ``dp_flush``. The failing operation runs on
+``fadd_alarm_one``, ``resid_alarm_one``, ``mem_alarm_one``), lkb_fmgr opens a
+chain flush (``ST_CHAIN``) instead of pulsing ``dp_flush``. The failing operation runs on
 to its ``op_end``, which is not committed, and further alarms of that chain
 until then join the event. The other chain runs on and commits. When the
 dropped operation has ended, lkb_fmgr counts the failure for that chain,
@@ -1156,7 +1310,7 @@ records the first alarm for the retirement rule as usual, and pulses
 Everything else falls back to the full flush of the table above, with the
 event kept open so that both chains' failures count:
 
-- an alarm of the other chain, or one without ``alarm_one``, or a SEQ, ECC or
+- an alarm of the other chain, or one without ``alarm_one``, or a SEQ or
   VERIFY alarm, while the chain flush is open;
 - any alarm while a retried operation has not been issued again yet;
 - a decision that is not a plain retry: a third failure (abort), a VERIFY
@@ -1170,6 +1324,29 @@ commits. A retry is never pulsed in the same cycle as a commit.
 
 A retried operation goes into the array as the second of a pair when the
 other chain still runs, so it waits for the ring as any second operation does.
+
+These alarms never set ``alarm_one``, and they always flush both chains:
+
+=====================================  =========================================
+Alarm                                  Why it is not tied to one chain
+=====================================  =========================================
+SEQ                                    The sequencer's state decides what both
+                                       chains issue next
+VERIFY                                 Always an abort
+ARR_CTL other than the result word     Shared control of the array (above)
+parity
+FIXBUS with no fix pass                No operation owns the word
+PE errors in the first two cycles of   The PE may have forwarded words of the
+a pass or between passes, and bypass   other chain
+parity, while both schedules run
+FADD from the guard, the N' engines,   Control that both chains share, in
+the pending-result clash and the       lkb_fadd
+extra-word and zero checks
+ECC on a read of lkb_fadd or of the    No chain owns the word (the exponent)
+exponent                               or no pair is in flight
+Tag and end checks of both chains in   Both chains failed
+one cycle
+=====================================  =========================================
 
 Budgets
 -------

@@ -328,11 +328,12 @@ worked through the RTL, and each row gives the outcome.
        other chain's passes use that PE. The mask may only change with the
        array idle, so the decision falls back to the full flush: both chains
        are dropped, the PE is retired, and both are issued again. Correct
-       result, but this retry costs a pair.
+       result. The two operations overlap again as before, so the retry
+       costs about one multiplication plus the flush.
      - Low
-     - None: it is the permanent-fault path, and the retry cost limit is
-       stated for transient faults. Listed as a known issue.
-     - ``test-fmgr`` (chain flush, retirement)
+     - None needed.
+     - ``test-fmgr`` (chain flush, retirement); ``test-top-retry``
+       ``retry_same_pe``
    * - C4
      - The dropped operation's failure is its chain's third. The decision
        falls back to the full flush, which aborts the job with FAULT and
@@ -350,8 +351,8 @@ worked through the RTL, and each row gives the outcome.
      - None
      - None needed.
      - ``test-fmgr`` (sequencer alarm); ``test-seq`` ``retry-one`` for the
-       re-issue itself. A rollback while a re-issue is pending is covered by
-       reasoning only.
+       re-issue itself; ``test-top-retry`` ``retry_rollback`` (a sequencer
+       alarm a cycle before, at and a cycle after the retry of one chain)
    * - C6
      - A PE between passes forwards operand words of either chain and names
        the chain of its last pass. A parity alarm there named chain 0 for a
@@ -371,7 +372,9 @@ worked through the RTL, and each row gives the outcome.
      - ``alarm_one`` is computed over every error of the cycle, and it is
        clear when any error other than the selected chain's PE errors is
        present.
-     - By reasoning; no test raises two errors in one cycle.
+     - ``test-top-retry`` ``retry_two_chains`` (PE errors of both chains in
+       one cycle flush both and recover; the error log keeps one of them,
+       a known issue)
    * - C8
      - A fault in control leaves the dropped operation running forever (a
        start with an empty A queue, a count error). Control errors
@@ -388,3 +391,160 @@ worked through the RTL, and each row gives the outcome.
      - None
      - None needed.
      - ``test-top-fault`` ``chain_retry``
+
+   * - C10
+     - A ring buffer word popped for chain 0's round fails its parity while
+       chain 1 is in flight. It flushed both. The buffer holds the words of one
+       operation's rounds at a time and a popped word goes only to that round's
+       passes, so the RING alarm now names the chain of the popping round with
+       ``alarm_one``, and chain 0 is retried alone. A pointer fault can make
+       chain 1 read a wrong word too, but it does so with or without this
+       parity error, and chain 1's end check and the ring count checks
+       (ARR_CTL) see it either way.
+     - Low
+     - RING from the buffer is tied to the popping chain. RING from a retired
+       slot's bypass still flushes both, because the slot records no chain.
+     - ``test-datapath`` ``chainsrc`` (ring buffer, s = 64 in the full build);
+       ``test-top-fault`` ``chain_sources`` (ring buffer, 512-bit key)
+   * - C11
+     - A B or Ñ word in the feed register, or an A word at a pass start, fails
+       its parity. It flushed both. The feed register holds the words of one
+       schedule's round, and the A word belongs to its schedule's pass, so
+       FEED now names that chain with ``alarm_one``. A fault that makes the
+       other schedule load the feed in the same cycle corrupts a word of the
+       round that really uses it, and the passes of that round fail their
+       per-pass checks, which take \|B\| and \|Ñ\| from the tags.
+     - Low
+     - FEED from the feed register and the A word is tied to its chain. FEED
+       from a retired slot's bypass still flushes both.
+     - ``test-datapath`` ``chainsrc`` (feed, a known failure in the full
+       build, C16); ``test-top-fault`` ``chain_sources`` (feed)
+   * - C12
+     - A fix-bus word fails its parity at the array register or at the fix
+       PE's input. It flushed both. Only one fix pass uses the bus at a time,
+       because the second operation goes only after the first has read its
+       last N row, so FIXBUS now names the chain of the fix pass. A word in
+       the array register with no fix pass running is not tied. While a PE
+       sees a bad fix word it drops its other checks for the rest of the pass
+       (the known issue of the fix input), and the other chain now commits
+       instead of being flushed. That needs a second, independent fault in
+       the same PE and pass, and the other chain's end check still sees a
+       wrong operand word.
+     - Low
+     - FIXBUS is tied to the chain of the fix pass (``fix_live_reg`` beside the
+       bus register, the PE's own pass chain at its input).
+     - ``test-datapath`` ``chainsrc`` (fix bus); ``test-top-fault``
+       ``chain_sources`` (fix bus); ``fixbus_perm`` still ends in an abort
+       with no retirement
+   * - C13
+     - A tag check fails on a read stream of chain 0. It flushed both, because
+       a bank or address select fault could be shared. Every stream is summed
+       and checked on its own, so a select fault that reaches a read of chain 1
+       fails chain 1's own check before chain 1 can commit. A flipped sideband
+       chain bit moves the row's residue to the other chain's sum, and both
+       fail. RES_TAG now sets ``alarm_one`` when every failing check of the
+       cycle names one chain. A slot corrupted by an earlier write fails every
+       retry and the job aborts, as it did with the full flush.
+     - Low
+     - RES_TAG is tied to the chain in the stream's sideband. Checks of both
+       chains in one cycle still flush both.
+     - ``test-datapath`` ``chainsrc`` (tag check); ``test-top-fault``
+       ``chain_sources`` (tag check); ``test-fmgr`` (tied sources)
+   * - C14
+     - A SECDED double error on an array read of chain 1. It flushed both. The
+       word goes to one multiplication of chain 1 only, so the ECC alarm now
+       sets ``alarm_one`` for reads of the four array ports. Exponent words
+       (SEQ_E) steer both chains and lkb_fadd reads have no pair in flight, so
+       those still flush both. A double error stored in the macro fails every
+       retry and ends in an abort, as before.
+     - Low
+     - lkb_opmem keeps, beside each bank's chain bit, whether the read came
+       from an array port, and ties the alarm when every failing word of the
+       cycle is such a read of one chain.
+     - ``test-opmem`` ``ecc``; ``test-datapath`` ``chainsrc`` (ECC);
+       ``test-top-fault`` ``chain_sources`` (ECC on MD); ``test-fmgr``
+   * - C15
+     - A result word of chain 0 fails its parity on the way to lkb_fadd. It
+       raised ARR_CTL, which flushed both. The word belongs to the operation
+       whose PE emitted it, so the result word parity now names that chain
+       with ``alarm_one``. Two PEs emitting in one cycle, and every other
+       ARR_CTL check, still flush both. A flipped chain bit on the result
+       stream sends the word to the other chain's sums, and both end checks
+       fail.
+     - Low
+     - The result word parity is taken out of the shared ARR_CTL checks and
+       tied to ``res_chain_reg``.
+     - ``test-datapath`` ``chainsrc`` (result word); ``test-top-fault``
+       ``chain_sources`` (result word)
+   * - C16
+     - In the full build a bad feed word of chain 0 also fails the operand
+       parity of the PEs between passes that forward it down the ring, and
+       those errors are not tied (C6), so the feed fault flushes both chains.
+       While only chain 0's schedule runs, every word that such a PE or a
+       retired slot's bypass forwards belongs to chain 0, or to chain 1's last
+       round after all its passes have ended, where nothing reads it. The
+       errors are now tied to the chain whose schedule ran alone in the cycle
+       and the two before, and the alarm names that chain rather than the
+       slot's recorded one. While both schedules run they still flush both,
+       as C6 requires. In ``chainsrc`` the bad word reaches the last PEs after
+       the other schedule has started, so the same fault points still flush
+       both (5 of 20 per chain order at s = 32, 8 of 52 at s = 64).
+     - Medium
+     - ``lone_run`` in the array's alarm logic, from the running flags of the
+       two schedules over three cycles. Tying the forwarded words while both
+       schedules run needs the chain of the words at each slot, which is not
+       built (known issue).
+     - ``test-datapath-full`` ``chainsrc`` (feed, a known failure); the case
+       with both schedules running is covered by reasoning only
+
+Review of the lockstep copy of lkb_fadd
+---------------------------------------
+
+lkb_fadd now runs two copies of the unit on the same inputs. The main copy
+drives every output and the other copy's outputs are compared with it in the
+next cycle. The change adds a check after every existing one, so the review
+looked for results that leave the unit before the compare has seen them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - No.
+     - Case and outcome
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - L1
+     - A fault corrupts the last word of an operation. The compare alarm
+       comes a cycle after the write, and lkb_fmgr decides the commit at
+       least two cycles after ``done`` and three after the last write, so the
+       operation is retried before its result is consumed.
+     - None
+     - None needed. No assertion checks the margin (known issue).
+     - ``make detect-fadd``; ``test-fadd-smoke`` (stuck bits in one copy)
+   * - L2
+     - A flip of the destination bank or row in the main copy sends a write
+       to another slot before the compare alarm. The retry writes the right
+       slot again but not the one that was overwritten, and no tag check saw
+       the damage before the verification, which ended the job in VERIFY.
+     - High
+     - Not fixed yet. The write must wait for the compare, or the slot it
+       overwrote must be retried as well (known issue).
+     - ``test-top-retry`` ``retry_dst_bank`` (4 of 16 fault points end in
+       VERIFY, none releases a wrong value)
+   * - L3
+     - A flip of the phase bit in one copy leaves the copies reading on
+       different phases. The compare raises FADD, and at the flush a vote of
+       the two phase bits and a complemented spare puts every copy back on
+       the majority, so the retry reads on the right phase.
+     - Medium
+     - Vote at the flush.
+     - ``test-fadd-smoke`` (phase flip and repair); ``test-top-fault``
+       ``fadd_ctl``
+   * - L4
+     - A stuck input net that feeds both copies corrupts both alike, and the
+       compare cannot see it. Read data is checked by SECDED and the slot
+       tags, and the written result by lkb_resid's write-path residue.
+     - Low
+     - None: the checks outside the unit cover these nets.
+     - By reasoning

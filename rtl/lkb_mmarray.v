@@ -182,6 +182,9 @@ module lkb_mmarray #(
   wire [1:0] sc_head_act;
   wire [1:0] sc_head_first;
   wire [1:0] sc_head_zero;
+  wire [1:0] sc_act_ahead;
+  wire [1:0] sc_first_ahead;
+  wire [1:0] sc_zero_ahead;
   wire [1:0] sc_ring_push;
   wire [1:0] emit_mine;
   wire [1:0] sc_emit_first;
@@ -247,6 +250,9 @@ module lkb_mmarray #(
           .head_act    (sc_head_act[h]),
           .head_first  (sc_head_first[h]),
           .head_zero   (sc_head_zero[h]),
+          .act_ahead   (sc_act_ahead[h]),
+          .first_ahead (sc_first_ahead[h]),
+          .zero_ahead  (sc_zero_ahead[h]),
           .ring_push   (sc_ring_push[h]),
           .emit_mine   (emit_mine[h]),
           .emit_first  (sc_emit_first[h]),
@@ -349,6 +355,12 @@ module lkb_mmarray #(
   wire fix_par_err = (^fix_word_reg) ^ fix_par_reg;
 
   // Ring buffer from slot NUM_PE-1 back to slot 0
+  //
+  // Words pass straight through while the buffer is empty, so a round can follow 2*NUM_PE cycles
+  // after the previous one. Everything that slot 0 takes from the head comes from flops loaded a
+  // cycle ahead, because PE 0 resolves its quotient from these words in the same cycle: the
+  // schedules' head outputs, the oldest stored word and one select each for the fall-through and
+  // the stored word. Every copy is compared with the signal it copies.
   wire ring_valid;
   wire [WW-1:0] ring_sum;
   wire [WW:0] ring_carry;
@@ -358,21 +370,41 @@ module lkb_mmarray #(
   reg [RING_AW-1:0] ring_wr_reg;
   reg [RING_AW-1:0] ring_rd_reg;
   reg [RING_AW:0] ring_count_reg;
-  wire head_act = |sc_head_act;
-  wire head_zero = sc_head_act[1] ? sc_head_zero[1] : sc_head_zero[0];
-  wire ring_pop = head_act && !head_zero;
+  reg ring_empty_reg;
+  reg [LINK_W-1:0] ring_head_reg;
+  reg [1:0] head_act_reg;
+  reg [1:0] head_first_reg;
+  reg [1:0] head_zero_reg;
+  reg head_through_reg;
+  reg head_stored_reg;
+
+  wire head_act = |head_act_reg;
+  wire head_first = |head_first_reg;
+  wire head_zero = head_act_reg[1] ? head_zero_reg[1] : head_zero_reg[0];
+  wire head_data = head_act && !head_zero;
+  wire ring_pop = head_data;
   wire ring_empty = (ring_count_reg == {(RING_AW + 1) {1'b0}});
+  wire ring_one = (ring_count_reg == {{RING_AW{1'b0}}, 1'b1});
   wire ring_window = |sc_ring_push;
   wire ring_push = ring_window && !(ring_empty && ring_pop);
   wire ring_pop_mem = ring_pop && !ring_empty;
   wire [LINK_W-1:0] ring_in = {ring_carry_par, ring_sum_par, ring_carry, ring_sum};
+  wire [RING_AW:0] ring_count_next = ring_count_reg + {{RING_AW{1'b0}}, ring_push} -
+      {{RING_AW{1'b0}}, ring_pop_mem};
+  wire [RING_AW-1:0] ring_rd_next = (ring_rd_reg == RING_LAST) ? {RING_AW{1'b0}} :
+      ring_rd_reg + 1'b1;
+  wire ring_empty_next = flush || (ring_count_next == {(RING_AW + 1) {1'b0}});
+  wire head_zero_next = sc_act_ahead[1] ? sc_zero_ahead[1] : sc_zero_ahead[0];
+  wire head_data_next = (|sc_act_ahead) && !head_zero_next;
 
-  // Words pass straight through while the buffer is empty, so a round can follow 2*NUM_PE cycles
-  // after the previous one
-  wire [LINK_W-1:0] ring_out = ring_empty ? ring_in : ring_mem[ring_rd_reg];
+  wire [LINK_W-1:0] ring_out = ring_empty_reg ? ring_in : ring_head_reg;
   wire ring_gap_err = ring_window && !ring_valid;
   wire ring_under_err = ring_pop && ring_empty && !ring_window;
   wire ring_over_err = ring_push && !ring_pop_mem && (ring_count_reg == RING_DEPTH[RING_AW:0]);
+  wire ring_copy_err = (ring_empty_reg ^ ring_empty) || (head_act_reg != sc_head_act) ||
+      (head_first_reg != sc_head_first) || (head_zero_reg != sc_head_zero) ||
+      (head_through_reg ^ (head_data && ring_empty_reg)) ||
+      (head_stored_reg ^ (head_data && !ring_empty_reg));
   wire ring_par_err = ring_pop_mem &&
       (((^ring_out[WW-1:0]) ^ ring_out[2*WW+1]) || ((^ring_out[2*WW:WW]) ^ ring_out[2*WW+2]));
 
@@ -384,20 +416,43 @@ module lkb_mmarray #(
     end else begin
       if (ring_push)
         ring_wr_reg <= (ring_wr_reg == RING_LAST) ? {RING_AW{1'b0}} : ring_wr_reg + 1'b1;
-      if (ring_pop_mem)
-        ring_rd_reg <= (ring_rd_reg == RING_LAST) ? {RING_AW{1'b0}} : ring_rd_reg + 1'b1;
-      ring_count_reg <= ring_count_reg + {{RING_AW{1'b0}}, ring_push} -
-          {{RING_AW{1'b0}}, ring_pop_mem};
+      if (ring_pop_mem) ring_rd_reg <= ring_rd_next;
+      ring_count_reg <= ring_count_next;
     end
     if (ring_push) ring_mem[ring_wr_reg] <= ring_in;
+
+    // Oldest word: the incoming word when it becomes the oldest, else the next stored one
+    if (ring_push && (ring_empty || (ring_one && ring_pop_mem))) ring_head_reg <= ring_in;
+    else if (ring_pop_mem) ring_head_reg <= ring_mem[ring_rd_next];
   end
 
-  wire head_data = head_act && !head_zero;
-  wire head_first = |sc_head_first;
-  wire [WW-1:0] head_sum = head_data ? ring_out[WW-1:0] : {WW{1'b0}};
-  wire [WW:0] head_carry = head_data ? ring_out[2*WW:WW] : {(WW + 1) {1'b0}};
-  wire head_sum_par = head_data && ring_out[2*WW+1];
-  wire head_carry_par = head_data && ring_out[2*WW+2];
+  // Head control, a cycle ahead. A flush empties the buffer but the schedules decide the head.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_empty_reg   <= 1'b1;
+      head_act_reg     <= 2'b00;
+      head_first_reg   <= 2'b00;
+      head_zero_reg    <= 2'b00;
+      head_through_reg <= 1'b0;
+      head_stored_reg  <= 1'b0;
+    end else begin
+      ring_empty_reg   <= ring_empty_next;
+      head_act_reg     <= sc_act_ahead;
+      head_first_reg   <= sc_first_ahead;
+      head_zero_reg    <= sc_zero_ahead;
+      head_through_reg <= head_data_next && ring_empty_next;
+      head_stored_reg  <= head_data_next && !ring_empty_next;
+    end
+  end
+
+  wire [WW-1:0] head_sum = (ring_in[WW-1:0] & {WW{head_through_reg}}) |
+      (ring_head_reg[WW-1:0] & {WW{head_stored_reg}});
+  wire [WW:0] head_carry = (ring_in[2*WW:WW] & {(WW + 1) {head_through_reg}}) |
+      (ring_head_reg[2*WW:WW] & {(WW + 1) {head_stored_reg}});
+  wire head_sum_par = (ring_in[2*WW+1] && head_through_reg) ||
+      (ring_head_reg[2*WW+1] && head_stored_reg);
+  wire head_carry_par = (ring_in[2*WW+2] && head_through_reg) ||
+      (ring_head_reg[2*WW+2] && head_stored_reg);
 
   // Slots: the input of slot k is the output of slot k-1, and of the ring head for slot 0
   wire [NUM_PE:0] link_valid;
@@ -664,9 +719,9 @@ module lkb_mmarray #(
       (((^res_word_reg[WW-1:0]) ^ res_par_reg[0]) || ((^res_word_reg[CSW-1:WW]) ^ res_par_reg[1]));
   wire both_fire_err = (&sc_fire) || (&sc_fix_on) || (&sc_head_act);
   wire multi_emit_err = run_any && (emit_hits == 2'd2);
-  wire ring_ctl_err = run_any && (ring_gap_err || ring_under_err || ring_over_err);
-  wire array_ctl_err = multi_emit_err || ring_ctl_err || res_par_err || both_fire_err ||
-      issue_err_reg;
+  wire ring_ctl_err = run_any && (ring_gap_err || ring_under_err || ring_over_err || ring_copy_err);
+  wire array_shared_err = multi_emit_err || ring_ctl_err || both_fire_err || issue_err_reg;
+  wire array_ctl_err = array_shared_err || res_par_err;
 
   // Alarm selection: the lowest PE with an error, then the sources that name no PE
   reg pe_hit;
@@ -700,6 +755,7 @@ module lkb_mmarray #(
   wire bypass_op_err = |by_err_op;
   wire bypass_chain = |((by_err_link | by_err_op) & slot_chain_reg);
   wire pe_fix_err = |pe_err_fix;
+  wire pe_fix_chain = |(pe_err_fix & slot_chain_reg);
   wire pe_ctl_err = |pe_err_ctl;
   wire pe_ctl_chain = |(pe_err_ctl & slot_chain_reg);
 
@@ -719,38 +775,72 @@ module lkb_mmarray #(
       src_chain = feed_par_err ? feed_chain_reg : ((|sc_feed_err) ? sc_feed_err[1] : bypass_chain);
     end else if (fix_par_err || pe_fix_err) begin
       src_sel   = `LKB_ASRC_FIXBUS;
-      src_chain = fix_chain_reg;
+      src_chain = fix_par_err ? fix_chain_reg : pe_fix_chain;
     end else if ((|sc_ctl_err) || pe_ctl_err || array_ctl_err) begin
-      src_sel   = `LKB_ASRC_ARR_CTL;
-      src_chain = (|sc_ctl_err) ? sc_ctl_err[1] : (pe_ctl_err ? pe_ctl_chain : issue_chain);
+      src_sel = `LKB_ASRC_ARR_CTL;
+      src_chain = (|sc_ctl_err) ? sc_ctl_err[1] : pe_ctl_err ? pe_ctl_chain :
+          (res_par_err && !array_shared_err) ? res_chain_reg : issue_chain;
     end
   end
 
-  // An alarm belongs to one chain only when every error of the cycle comes from PEs that ran a
-  // pass of that chain in the two cycles before, which the errors report on. A PE between passes
-  // forwards operand words of either chain under the chain of its last pass, and any other
-  // source may be shared.
+  // An alarm belongs to one chain only when every error of the cycle checks data of that chain's
+  // operation: PE errors from PEs that ran a pass of the chain in the two cycles the errors report
+  // on, a ring buffer word popped for the chain's round, a feed or A word loaded by its schedule,
+  // a fix-bus word of its fix pass and a result word it emitted. A PE between passes forwards
+  // operand words of either chain under the chain of its last pass, and a retired slot's bypass
+  // has no chain, so their errors belong to a chain only while no other schedule has run in the
+  // cycles they report on. The other control checks steer what both chains share, so any of them
+  // flushes both.
   reg [NUM_PE-1:0] busy_d1_reg;
   reg [NUM_PE-1:0] busy_d2_reg;
   reg [NUM_PE-1:0] chain_d1_reg;
+  reg fix_live_reg;
+  reg [1:0] run_d1_reg;
+  reg [1:0] run_d2_reg;
+  wire [1:0] run_recent = sched_running | run_d1_reg | run_d2_reg;
+  wire lone_run = run_recent[0] != run_recent[1];
+  wire lone_chain = run_recent[1];
   wire [NUM_PE-1:0] pe_err_any = pe_err_csa | pe_err_reg | pe_err_qadd | pe_err_pass;
   wire [NUM_PE-1:0] pe_err_loose = pe_err_any &
       ~(busy_d1_reg & busy_d2_reg & ~(chain_d1_reg ^ slot_chain_reg));
-  wire one_pe_chain = !((|(pe_err_any & slot_chain_reg)) && (|(pe_err_any & ~slot_chain_reg)));
-  wire other_err = ring_par_err || bypass_link_err || feed_par_err || (|sc_feed_err) ||
-      bypass_op_err || fix_par_err || pe_fix_err || (|sc_ctl_err) || pe_ctl_err || array_ctl_err;
+  wire fix_live_err = fix_par_err && fix_live_reg;
+  wire [NUM_PE-1:0] pe_owned_err = pe_err_any | pe_err_fix;
+
+  wire forward_err = (|pe_err_loose) || bypass_link_err || bypass_op_err;
+  wire tied_err1 = (|(pe_owned_err & slot_chain_reg)) || (ring_par_err && sc_head_act[1]) ||
+      (feed_par_err && feed_chain_reg) || sc_feed_err[1] || (fix_live_err && fix_chain_reg) ||
+      (res_par_err && res_chain_reg) || (forward_err && lone_run && lone_chain);
+  wire tied_err0 = (|(pe_owned_err & ~slot_chain_reg)) || (ring_par_err && !sc_head_act[1]) ||
+      (feed_par_err && !feed_chain_reg) || sc_feed_err[0] || (fix_live_err && !fix_chain_reg) ||
+      (res_par_err && !res_chain_reg) || (forward_err && lone_run && !lone_chain);
+  wire shared_err = (forward_err && !lone_run) || (fix_par_err && !fix_live_reg) || (|sc_ctl_err) || pe_ctl_err || array_shared_err;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_d1_reg  <= {NUM_PE{1'b0}};
       busy_d2_reg  <= {NUM_PE{1'b0}};
       chain_d1_reg <= {NUM_PE{1'b0}};
+      run_d1_reg   <= 2'b00;
+      run_d2_reg   <= 2'b00;
     end else begin
       busy_d1_reg  <= pe_busy;
       busy_d2_reg  <= busy_d1_reg;
       chain_d1_reg <= slot_chain_reg;
+      run_d1_reg   <= sched_running;
+      run_d2_reg   <= run_d1_reg;
     end
   end
+
+  // Beside fix_word_reg: a fix word was loaded for a fix pass
+  always @(posedge clk) begin
+    if (!rst_n || flush) fix_live_reg <= 1'b0;
+    else fix_live_reg <= |sc_fix_on;
+  end
+
+  // A tied alarm names the chain it is tied to, which for a forwarded word is not the stale chain
+  // of the slot
+  wire alarm_one_next = (tied_err0 != tied_err1) && !shared_err;
+  wire alarm_chain = alarm_one_next ? tied_err1 : src_chain;
 
   reg alarm_valid_reg;
   reg [`LKB_ALARM_W-1:0] alarm_reg;
@@ -761,16 +851,16 @@ module lkb_mmarray #(
       alarm_reg       <= {`LKB_ALARM_W{1'b0}};
       alarm_one_reg   <= 1'b0;
     end else begin
-      alarm_one_reg <= pe_hit && !(|pe_err_loose) && one_pe_chain && !other_err;
+      alarm_one_reg <= alarm_one_next;
       alarm_valid_reg <= busy_any && (src_sel != `LKB_ASRC_NONE);
       alarm_reg <= {
         src_sel,
-        src_chain,
+        alarm_chain,
         pe_hit ? pe_sel : {`LKB_PE_W{1'b0}},
         pe_hit ? pe_word : {`LKB_WIDX_W{1'b0}},
         pe_hit ? pe_iter : {`LKB_ITER_W{1'b0}},
         {(16 - `LKB_SLOT_W) {1'b0}},
-        src_chain ? sc_dst_slot[`LKB_SLOT_W+:`LKB_SLOT_W] : sc_dst_slot[0+:`LKB_SLOT_W]
+        alarm_chain ? sc_dst_slot[`LKB_SLOT_W+:`LKB_SLOT_W] : sc_dst_slot[0+:`LKB_SLOT_W]
       };
     end
   end

@@ -105,7 +105,7 @@ module lkb_fault_inject (
           lkb_tb_top.dut.wr_side[target.index/`LKB_WORD_W];
       FI_FADD_DST, FI_FADD_PEND_DST, FI_FADD_WDATA: return wr_req;
       FI_FADD_FLAG_EQ: return fadd_done;
-      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.pass_reg;
+      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.u_core_main.pass_reg;
       // S_ISSUE, the prepared operation waiting for its issue
       FI_SEQ_DESC: return lkb_tb_top.dut.u_seq.state_reg == 7'b1001100;
       FI_SEQ_VERI: return lkb_tb_top.dut.u_seq.inflight_reg != 2'd0;
@@ -121,6 +121,18 @@ module lkb_fault_inject (
       FI_SEQ_EXP_INDEX:
       return lkb_tb_top.dut.u_seq.u_step.u_exp.busy &&
           lkb_tb_top.dut.u_seq.u_step.u_exp.issued_reg == 3'd0;
+      FI_FEED_B: return lkb_tb_top.dut.u_mmarray.feed_valid_reg;
+      FI_RES_WORD: return lkb_tb_top.dut.u_mmarray.res_valid_reg;
+      FI_RING_WORD: return lkb_tb_top.dut.u_mmarray.ring_count_reg != 0;
+      FI_STREAM_ROW: return lkb_tb_top.dut.u_resid.g_stream[`LKB_RD_ARR_B].u_stream.s1_valid;
+      FI_MD_READ: begin
+        if (target.pe == 0)
+          return lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].array_decode_reg &&
+              lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.check_decode_reg[0];
+        else
+          return lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].array_decode_reg &&
+              lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.check_decode_reg[1];
+      end
       FI_PE_FIX_PREV: begin
         case (target.pe)
           0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_on;
@@ -163,10 +175,10 @@ module lkb_fault_inject (
       end
       FI_FIX_WORD: return lkb_tb_top.dut.u_mmarray.fix_word_reg[b];
       FI_ARR_ITER: return lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iter_reg[b];
-      FI_FADD_CARRY: return lkb_tb_top.dut.u_fadd.u_lane_main.carry_reg;
-      FI_FADD_A_ROW: return lkb_tb_top.dut.u_fadd.u_read.a_row_reg[b];
-      FI_FADD_DST: return lkb_tb_top.dut.u_fadd.dst_reg[b];
-      FI_FADD_PEND_DST: return lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b];
+      FI_FADD_CARRY: return lkb_tb_top.dut.u_fadd.u_core_main.u_lane_main.carry_reg;
+      FI_FADD_A_ROW: return lkb_tb_top.dut.u_fadd.u_core_main.u_read.a_row_reg[b];
+      FI_FADD_DST: return lkb_tb_top.dut.u_fadd.u_core_main.dst_reg[b];
+      FI_FADD_PEND_DST: return lkb_tb_top.dut.u_fadd.u_core_main.pend_dst_reg[target.pe][b];
       FI_SEQ_EA: return lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b];
       FI_SEQ_TAB: return lkb_tb_top.dut.u_seq.u_step.tab_reg[b];
       FI_SEQ_FRAME: begin
@@ -200,10 +212,11 @@ module lkb_fault_inject (
       end
       FI_TAG_CODE: return lkb_tb_top.dut.u_resid.u_tags.code_reg[b];
       FI_TAG_VALID: return lkb_tb_top.dut.u_resid.u_tags.valid_reg[b];
-      FI_FADD_WDATA: return lkb_tb_top.dut.u_fadd.u_out.wr_data_reg[b];
-      FI_FADD_FLAG_EQ: return lkb_tb_top.dut.u_fadd.flag_eq_reg;
-      FI_FADD_OPC: return lkb_tb_top.dut.u_fadd.opc_reg[b];
-      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.ge_reg;
+      FI_FADD_WDATA: return lkb_tb_top.dut.u_fadd.u_core_main.u_out.wr_data_reg[b];
+      FI_FADD_FLAG_EQ: return lkb_tb_top.dut.u_fadd.u_core_main.flag_eq_reg;
+      FI_FADD_OPC: return lkb_tb_top.dut.u_fadd.u_core_main.opc_reg[b];
+      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.u_core_main.ge_reg;
+      FI_FADD_PHASE: return lkb_tb_top.dut.u_fadd.u_core_main.phase_reg;
       FI_PE_FIX_PREV: begin
         case (target.pe)
           0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_reg[b];
@@ -214,6 +227,17 @@ module lkb_fault_inject (
       end
       FI_BANK_WE: return writing_bank() >= 0 && bank_write(writing_bank()) [b];
       FI_BANK_ROW: return writing_bank() >= 0 && bank_row(writing_bank()) [b];
+      FI_FEED_B: return lkb_tb_top.dut.u_mmarray.feed_b_reg[b];
+      FI_RES_WORD: return lkb_tb_top.dut.u_mmarray.res_word_reg[b];
+      FI_RING_WORD: return lkb_tb_top.dut.u_mmarray.ring_head_reg[b];
+      FI_STREAM_ROW:
+      return lkb_tb_top.dut.u_resid.g_stream[`LKB_RD_ARR_B].u_stream.s1_word0[b];
+      FI_MD_READ: begin
+        if (target.pe == 0)
+          return lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[0].u_ram.u_macro.rd_out[b];
+        else
+          return lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[1].u_ram.u_macro.rd_out[b];
+      end
       default: return 0;
     endcase
   endfunction
@@ -251,10 +275,10 @@ module lkb_fault_inject (
       FI_ARR_ITER: begin
         lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iter_reg[b] <= value;
       end
-      FI_FADD_CARRY: lkb_tb_top.dut.u_fadd.u_lane_main.carry_reg <= value;
-      FI_FADD_A_ROW: lkb_tb_top.dut.u_fadd.u_read.a_row_reg[b] <= value;
-      FI_FADD_DST: lkb_tb_top.dut.u_fadd.dst_reg[b] <= value;
-      FI_FADD_PEND_DST: lkb_tb_top.dut.u_fadd.pend_dst_reg[target.pe][b] <= value;
+      FI_FADD_CARRY: lkb_tb_top.dut.u_fadd.u_core_main.u_lane_main.carry_reg <= value;
+      FI_FADD_A_ROW: lkb_tb_top.dut.u_fadd.u_core_main.u_read.a_row_reg[b] <= value;
+      FI_FADD_DST: lkb_tb_top.dut.u_fadd.u_core_main.dst_reg[b] <= value;
+      FI_FADD_PEND_DST: lkb_tb_top.dut.u_fadd.u_core_main.pend_dst_reg[target.pe][b] <= value;
       FI_SEQ_EA: lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b] <= value;
       FI_SEQ_TAB: lkb_tb_top.dut.u_seq.u_step.tab_reg[b] <= value;
       FI_SEQ_FRAME: begin
@@ -288,11 +312,29 @@ module lkb_fault_inject (
       end
       FI_TAG_CODE: lkb_tb_top.dut.u_resid.u_tags.code_reg[b] <= value;
       FI_TAG_VALID: lkb_tb_top.dut.u_resid.u_tags.valid_reg[b] <= value;
-      FI_FADD_WDATA: lkb_tb_top.dut.u_fadd.u_out.wr_data_reg[b] <= value;
-      FI_FADD_FLAG_EQ: lkb_tb_top.dut.u_fadd.flag_eq_reg <= value;
-      FI_FADD_OPC: lkb_tb_top.dut.u_fadd.opc_reg[b] <= value;
-      FI_FADD_GE: lkb_tb_top.dut.u_fadd.ge_reg <= value;
+      FI_FADD_WDATA: lkb_tb_top.dut.u_fadd.u_core_main.u_out.wr_data_reg[b] <= value;
+      FI_FADD_FLAG_EQ: lkb_tb_top.dut.u_fadd.u_core_main.flag_eq_reg <= value;
+      FI_FADD_OPC: lkb_tb_top.dut.u_fadd.u_core_main.opc_reg[b] <= value;
+      FI_FADD_GE: lkb_tb_top.dut.u_fadd.u_core_main.ge_reg <= value;
+      FI_FADD_PHASE: lkb_tb_top.dut.u_fadd.u_core_main.phase_reg <= value;
       FI_PE_FIX_PREV: poke_fix_prev(target, value);
+      FI_FEED_B: lkb_tb_top.dut.u_mmarray.feed_b_reg[b] <= value;
+      FI_RES_WORD: lkb_tb_top.dut.u_mmarray.res_word_reg[b] <= value;
+      FI_RING_WORD: lkb_tb_top.dut.u_mmarray.ring_head_reg[b] <= value;
+      FI_STREAM_ROW: lkb_tb_top.dut.u_resid.g_stream[`LKB_RD_ARR_B].u_stream.s1_word0[b] <= value;
+      FI_MD_READ: begin
+        if (target.pe == 0) begin
+          lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[0].u_ram.u_macro.rd_out[b] <=
+              value;
+          lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[0].u_ram.u_macro.rd_out[b+1] <=
+              !lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[0].u_ram.u_macro.rd_out[b+1];
+        end else begin
+          lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[1].u_ram.u_macro.rd_out[b] <=
+              value;
+          lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[1].u_ram.u_macro.rd_out[b+1] <=
+              !lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[1].u_ram.u_macro.rd_out[b+1];
+        end
+      end
       FI_BANK_WE, FI_BANK_ROW: poke_bank(target, value);
       FI_BANK_DATA: poke_bank_data(target);
       default: ;

@@ -30,14 +30,14 @@ DP_VFLAGS = --binary --timing --assert -Wno-fatal \
 
 DP_RUNFLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
-DP_TESTS := model mm mmlong mmfew prod inflight vec cycles qloop flush chainretry \
+DP_TESTS := model mm mmlong mmfew prod inflight vec cycles qloop flush chainretry chainsrc \
 	fault_csa fault_pp fault_qadd fault_link fault_fadd fault_ring \
 	fault_prodnt fault_tag fault_tagfix fault_len
 
 # Known failures, listed in doc/verification.rst: they run and are reported, and
 # do not fail the target. Any other failure does.
 DP_KNOWN_FAIL_reduced :=
-DP_KNOWN_FAIL_full :=
+DP_KNOWN_FAIL_full := chainsrc
 
 # The reduced build (4 PEs, 16 words) runs every test; the full build adds
 # the sizes and cycle budgets that only 32 PEs and 128 words can show
