@@ -57,3 +57,33 @@ synth synth-pe synth-reduced synth-fadd synth-fadd-detect:
 	python3 scripts/syn_report.py $(SYN_WORK)/$(SYN_DESIGN) || status=1; \
 	python3 scripts/syn_check.py $(SYN_WORK)/$(SYN_DESIGN) $(SYN_TABLE) $(SYN_WC_LIBS) || status=1; \
 	exit $$status
+
+# Layout of one PE at 480 MHz (make pnr), outside CI. The flow runs to the
+# final report, then syn/pnr_corners.tcl times the routed block at each corner
+# and scripts/pnr_report.py prints and checks the figures.
+PNR_WORK := $(abspath $(BUILD))/pnr/lkb_mmpe
+PNR_CORES ?= $(JOBS)
+
+.PHONY: pnr pnr-report
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(PNR_WORK)
+	mkdir -p $(PNR_WORK)
+	$(MAKE) -C $(PNR_WORK) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/pnr_pe.mk) WORK_HOME=$(PNR_WORK) \
+	  SYN_DESIGN=lkb_mmpe SYN_FILES="$(SYN_TOP_FILES)" SYN_RTL=$(SYN_RTL) \
+	  SYN_SDC=$(abspath syn/constraint_pnr_pe.sdc) SYN_DEFINES= \
+	  SYN_KEEP_MODULES="$(SYN_KEEP)" SYN_KEEP_TCL=$(abspath syn/keep.tcl) \
+	  NUM_CORES=$(PNR_CORES) finish
+	$(MAKE) pnr-report
+
+pnr-report:
+	@test -f $(PNR_WORK)/results/asap7/lkb_mmpe/base/6_final.odb || \
+	  { echo "no routed PE in $(PNR_WORK)"; exit 1; }
+	cd $(PNR_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(abspath syn/pnr_pe.mk) WORK_HOME=$(PNR_WORK) \
+	  SYN_DESIGN=lkb_mmpe SYN_SDC=$(abspath syn/constraint_pnr_pe.sdc) \
+	  run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) \
+	  > $(PNR_WORK)/corners.log 2>&1 || { echo "corner timing failed"; exit 1; }
+	python3 scripts/pnr_report.py $(PNR_WORK)
