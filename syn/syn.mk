@@ -81,9 +81,10 @@ pnr:
 pnr-report:
 	@test -f $(PNR_WORK)/results/asap7/lkb_mmpe/base/6_final.odb || \
 	  { echo "no routed PE in $(PNR_WORK)"; exit 1; }
+	rm -f $(PNR_WORK)/reports/asap7/lkb_mmpe/base/pnr_corners.txt
 	cd $(PNR_WORK) && $(MAKE) -f $(FLOW_HOME)/Makefile \
 	  DESIGN_CONFIG=$(abspath syn/pnr_pe.mk) WORK_HOME=$(PNR_WORK) \
 	  SYN_DESIGN=lkb_mmpe SYN_SDC=$(abspath syn/constraint_pnr_pe.sdc) \
-	  run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) \
+	  run RUN_SCRIPT=$(abspath syn/pnr_corners.tcl) RUN_LOG_NAME_STEM=pnr_corners \
 	  > $(PNR_WORK)/corners.log 2>&1 || { echo "corner timing failed"; exit 1; }
 	python3 scripts/pnr_report.py $(PNR_WORK)
