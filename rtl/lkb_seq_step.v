@@ -234,6 +234,12 @@ module lkb_seq_step (
   wire [`LKB_OPND_W-1:0] desc_dst = desc[`LKB_OP_DST];
   wire [5:0] dst_slot = desc_dst[`LKB_OPND_SLOT];
 
+  // The row of e is read once, at the start of RSA_CRT, and first used at the top window of the
+  // verification. A rollback from outside a window reads it again, because a flip of it is seen
+  // only there, with a checkpoint from before the window loop, and would come back after every
+  // rollback otherwise.
+  wire e_reread = (jop == `LKB_JOB_RSA_CRT) && !ck_wact;
+
   // Second copy of the counters and of the microcode
   wire [51:0] twin_word;
   wire [6:0] pc_b;
@@ -502,7 +508,7 @@ module lkb_seq_step (
       end
     end
 
-    // Rollback. With a window active its rows are read again.
+    // Rollback. With a window active its rows are read again, and outside one the row of e.
     if (rollback && ck_ok) begin
       pc_next      = ck_pc;
       ret_next     = ck_ret;
@@ -515,8 +521,8 @@ module lkb_seq_step (
       wmode_next   = ck_wmode;
       wact_next    = ck_wact;
       twin_restore = 1'b1;
-      exp_start    = ck_wact;
-      exp_kind     = ck_wmode;
+      exp_start    = ck_wact || e_reread;
+      exp_kind     = ck_wact ? ck_wmode : WM_VER;
       exp_index    = ck_win[NWW-1:4];
     end
   end
@@ -562,7 +568,7 @@ module lkb_seq_step (
   assign verify = (u_ctl == VERI);
   assign pc = pc_reg;
   assign ck_ok = (^ck0_reg) == ck0_par_reg;
-  assign reread = ck_wact;
+  assign reread = ck_wact || e_reread;
 
   assign count_bad = (pc_reg != ~pc_b) || (dbl_reg != ~dbl_b) || (tab_reg != ~tab_b) ||
       (win_reg != ~win_b);

@@ -179,7 +179,10 @@ module lkb_fault_inject (
       FI_FADD_A_ROW: return lkb_tb_top.dut.u_fadd.u_core_main.u_read.a_row_reg[b];
       FI_FADD_DST: return lkb_tb_top.dut.u_fadd.u_core_main.dst_reg[b];
       FI_FADD_PEND_DST: return lkb_tb_top.dut.u_fadd.u_core_main.pend_dst_reg[target.pe][b];
-      FI_SEQ_EA: return lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b];
+      FI_SEQ_EA: begin
+        if (target.pe < 3) return lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b];
+        else return lkb_tb_top.dut.u_seq.u_step.u_win_b.row_reg[target.pe-3][b];
+      end
       FI_SEQ_TAB: return lkb_tb_top.dut.u_seq.u_step.tab_reg[b];
       FI_SEQ_FRAME: begin
         case (target.pe)
@@ -279,7 +282,10 @@ module lkb_fault_inject (
       FI_FADD_A_ROW: lkb_tb_top.dut.u_fadd.u_core_main.u_read.a_row_reg[b] <= value;
       FI_FADD_DST: lkb_tb_top.dut.u_fadd.u_core_main.dst_reg[b] <= value;
       FI_FADD_PEND_DST: lkb_tb_top.dut.u_fadd.u_core_main.pend_dst_reg[target.pe][b] <= value;
-      FI_SEQ_EA: lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b] <= value;
+      FI_SEQ_EA: begin
+        if (target.pe < 3) lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b] <= value;
+        else lkb_tb_top.dut.u_seq.u_step.u_win_b.row_reg[target.pe-3][b] <= value;
+      end
       FI_SEQ_TAB: lkb_tb_top.dut.u_seq.u_step.tab_reg[b] <= value;
       FI_SEQ_FRAME: begin
         case (target.pe)

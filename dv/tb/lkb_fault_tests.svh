@@ -41,7 +41,8 @@ typedef enum int {
   FI_RES_WORD
 } lkb_fault_kind;
 
-// pe also selects the element of an array register (the exponent rows) or,
+// pe also selects the element of an array register (the exponent rows, 0 to 2
+// of the first window decoder and 3 to 5 of the second) or,
 // for FI_SEQ_LEN, the length register (0 s, 1 its copy, 2 exponent windows, 3 s_p),
 // or, for FI_SEQ_FRAME, the frame register (0 return address, 1 subroutine
 // context, 2 and 3 working slot of chain 0 and 1, 4 window mode, 5 window active).
@@ -1563,6 +1564,60 @@ class lkb_fault_tests extends lkb_tests;
     env.run_one(exp_job(modulus, 0));
   endtask
 
+  // Row of e in a window decoder
+
+  // The row of e is read at the start of RSA_CRT and first used at the top
+  // window of the verification. A flip of it must be repaired by the rollback
+  // that its SEQ alarm (window reason, 3) starts, so the job ends with the
+  // model's result.
+  task erow_case(lkb_job faulted, lkb_fault_target first, int at_issue, int delay, string what);
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$];
+    int aborts;
+    if (!found(at_issue, what)) return;
+    abort_count(aborts);
+    arm_flip(first, at_issue, delay);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    expect_recovery(what, faulted, aborts);
+    read_job_log(faulted, entries);
+    lkb_report::check(seq_reason_logged(entries, 4'd3), {
+                      what, ": no SEQ entry with the window reason"});
+  endtask
+
+  // Bit 16 is the digit of the top window of e = 65537. The flips land in the
+  // exponentiation, in the table of the verification and in the second
+  // squaring of its top window, in either decoder.
+  task test_seq_erow();
+    lkb_key signer = key("0256_a");
+    int output_write;
+    int points[3];
+    string where[3] = '{"the exponentiation", "the table of the verification",
+                        "the top window of the verification"};
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(signer, 1);
+    run_clean(crt_job(signer, 1, 0, signer.m));
+    lkb_report::check(signer.e == "10001", {"row of e: e is 0x", signer.e, ", not 65537"});
+    output_write = first_output_write();
+    if (!found(output_write, "the write of the output region")) return;
+    points[0] = nth_ctx_mm_after(last_table_write() + 1, `LKB_CTX_Q, 4);
+    points[1] = nth_ctx_mm_after(output_write, `LKB_CTX_N, 4);
+    points[2] = nth_ctx_mm_after(output_write, `LKB_CTX_N, 16);
+    for (int copy = 0; copy < 2; copy++) begin
+      for (int k = 0; k < 3; k++) begin
+        erow_case(crt_job(signer, 1, 1 + (k + copy) % 3, rand_below(signer.n)),
+                  target(FI_SEQ_EA, 2 + 3 * copy, 16), points[k], 3, $sformatf(
+                  "row of e in decoder %s, bit 16, in %s (issue %0d)",
+                  copy != 0 ? "b" : "a",
+                  where[k],
+                  points[k]
+                  ));
+      end
+    end
+  endtask
+
   task run(string name);
     case (name)
       "transient_precompute": test_transient("precompute");
@@ -1597,6 +1652,7 @@ class lkb_fault_tests extends lkb_tests;
       "seq_job": test_seq_job();
       "seq_issue": test_seq_issue();
       "seq_state": test_seq_state();
+      "seq_erow": test_seq_erow();
       default: super.run(name);
     endcase
   endtask
