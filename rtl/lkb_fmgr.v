@@ -3,9 +3,10 @@
 // We track the operation in flight on each chain and commit them in issue order at a clean
 // op_end. An alarm that names one chain of two in flight lets that chain's operation run to its
 // op_end, drops it and re-issues it alone while the other chain goes on. Any other alarm flushes
-// the datapath and, once it is idle, the flushed operations are re-issued, a PE that failed twice
-// at the same place is retired first, or the job is aborted after its third failure. Aborts are
-// counted towards the lock, and every alarm and action goes into lkb_elog.
+// the datapath and, once it is idle, the flushed operations are re-issued, a PE that failed in
+// both the original and the first retry of one operation is retired first, or the job is aborted
+// after its third failure. Aborts are counted towards the lock, and every alarm and action goes
+// into lkb_elog.
 
 `include "lkb_defs.vh"
 
@@ -19,6 +20,8 @@ module lkb_fmgr #(
     input wire                    arr_alarm_valid,
     input wire [`LKB_ALARM_W-1:0] arr_alarm,
     input wire                    arr_alarm_one,
+    input wire                    arr_alarm2_valid,
+    input wire [`LKB_ALARM_W-1:0] arr_alarm2,
     input wire                    fadd_alarm_valid,
     input wire [`LKB_ALARM_W-1:0] fadd_alarm,
     input wire                    fadd_alarm_one,
@@ -69,17 +72,15 @@ module lkb_fmgr #(
 
   localparam AW = `LKB_ALARM_W;
   localparam PW = `LKB_PE_W;
-  localparam WW = `LKB_WIDX_W;
   localparam EW = `LKB_ELOG_W;
   localparam NUM_SRC = 5;
   localparam [`LKB_ASRC_W-1:0] SRC_NONE = `LKB_ASRC_NONE;
 
   // Alarm record fields
-  localparam AL_WORD = 24;
   localparam AL_PE = 32;
   localparam AL_SRC = 38;
 
-  localparam NUM_LOG_IN = NUM_SRC + 1;
+  localparam NUM_LOG_IN = NUM_SRC + 2;
   localparam [5:0] FLUSH_LIMIT = 6'd40;
   localparam [1:0] LAST_RETRY = 2'd2;
   localparam [2:0] RETIRE_LIMIT = (NUM_PE - 1 < 4) ? NUM_PE[2:0] - 3'd1 : 3'd4;
@@ -127,8 +128,6 @@ module lkb_fmgr #(
   reg     [            1:0] orig_pe_src_next;
   reg     [       2*PW-1:0] orig_pe_reg;
   reg     [       2*PW-1:0] orig_pe_next;
-  reg     [       2*WW-1:0] orig_word_reg;
-  reg     [       2*WW-1:0] orig_word_next;
 
   // Current event: failing chains, first alarm per chain, VERIFY
   reg                       event_open_reg;
@@ -141,8 +140,6 @@ module lkb_fmgr #(
   reg     [            1:0] event_pe_src_next;
   reg     [       2*PW-1:0] event_pe_reg;
   reg     [       2*PW-1:0] event_pe_next;
-  reg     [       2*WW-1:0] event_word_reg;
-  reg     [       2*WW-1:0] event_word_next;
   reg                       event_verify_reg;
   reg                       event_verify_next;
 
@@ -181,6 +178,8 @@ module lkb_fmgr #(
   reg     [    NUM_SRC-1:0] stage_valid_next;
   reg     [ NUM_SRC*AW-1:0] stage_alarm_reg;
   reg                       stage_flush_reg;
+  reg                       stage_alarm2_valid_reg;
+  reg     [         AW-1:0] stage_alarm2_reg;
   reg                       stage_id_reg;
   reg                       stage_extra_reg;
   reg                       stage_extra_next;
@@ -210,7 +209,6 @@ module lkb_fmgr #(
   reg     [            1:0] fail_now;
   reg     [            1:0] hit_pe_src;
   reg     [       2*PW-1:0] hit_pe;
-  reg     [       2*WW-1:0] hit_word;
   reg                       verify_now;
   reg     [`LKB_ASRC_W-1:0] source;
   integer                   j;
@@ -280,7 +278,6 @@ module lkb_fmgr #(
     fail_now   = 2'b00;
     hit_pe_src = 2'b00;
     hit_pe     = {(2 * PW) {1'b0}};
-    hit_word   = {(2 * WW) {1'b0}};
     verify_now = 1'b0;
     source     = `LKB_ASRC_NONE;
     hit_chain  = 0;
@@ -291,7 +288,6 @@ module lkb_fmgr #(
         fail_now[hit_chain] = 1'b1;
         hit_pe_src[hit_chain] = (source >= `LKB_ASRC_PE_CSA) && (source <= `LKB_ASRC_PE_PASS);
         hit_pe[hit_chain*PW+:PW] = alarm_all[j*AW+AL_PE+:PW];
-        hit_word[hit_chain*WW+:WW] = alarm_all[j*AW+AL_WORD+:WW];
         if (source == `LKB_ASRC_VERIFY) verify_now = 1'b1;
       end
     end
@@ -336,14 +332,15 @@ module lkb_fmgr #(
 
   assign over_limit[0] = event_fail_reg[0] && (fail_count_reg[1:0] >= LAST_RETRY);
   assign over_limit[1] = event_fail_reg[1] && (fail_count_reg[3:2] >= LAST_RETRY);
+
+  // The PE alone decides. A permanent fault that appears in the middle of a pass fails at a later
+  // word in the original than in the retry, so the word is not compared.
   assign need_retire[0] = event_fail_reg[0] && fail_count_reg[1:0] == 2'd1 &&
-                          orig_pe_src_reg[0] && event_pe_src_reg[0] &&
                           orig_pe_reg[0+:PW] == event_pe_reg[0+:PW] &&
-                          orig_word_reg[0+:WW] == event_word_reg[0+:WW];
+                          orig_pe_src_reg[0] && event_pe_src_reg[0];
   assign need_retire[1] = event_fail_reg[1] && fail_count_reg[3:2] == 2'd1 &&
-                          orig_pe_src_reg[1] && event_pe_src_reg[1] &&
                           orig_pe_reg[PW+:PW] == event_pe_reg[PW+:PW] &&
-                          orig_word_reg[WW+:WW] == event_word_reg[WW+:WW];
+                          orig_pe_src_reg[1] && event_pe_src_reg[1];
 
   // A PE number past the array decodes to no bit, so it cannot be retired
   assign pe_onehot0 = PE_ONE << event_pe_reg[0+:PW];
@@ -387,7 +384,6 @@ module lkb_fmgr #(
     fail_count_next         = fail_count_reg;
     orig_pe_src_next        = orig_pe_src_reg;
     orig_pe_next            = orig_pe_reg;
-    orig_word_next          = orig_word_reg;
     retired_mask_next       = retired_mask_reg;
     retired_count_next      = retired_count_reg;
     abort_count_next        = abort_count_reg;
@@ -415,20 +411,17 @@ module lkb_fmgr #(
       event_fail_next   = fail_now;
       event_pe_src_next = hit_pe_src;
       event_pe_next     = hit_pe;
-      event_word_next   = hit_word;
       event_verify_next = verify_now;
     end else begin
       event_open_next   = event_open_reg || alarm_now;
       event_fail_next   = event_fail_reg | fail_now;
       event_pe_src_next = event_pe_src_reg;
       event_pe_next     = event_pe_reg;
-      event_word_next   = event_word_reg;
       event_verify_next = event_verify_reg || verify_now;
       for (c = 0; c < 2; c = c + 1) begin
         if (fail_now[c] && !event_fail_reg[c]) begin
-          event_pe_src_next[c]      = hit_pe_src[c];
-          event_pe_next[c*PW+:PW]   = hit_pe[c*PW+:PW];
-          event_word_next[c*WW+:WW] = hit_word[c*WW+:WW];
+          event_pe_src_next[c]    = hit_pe_src[c];
+          event_pe_next[c*PW+:PW] = hit_pe[c*PW+:PW];
         end
       end
     end
@@ -506,9 +499,8 @@ module lkb_fmgr #(
             commit_chain_next                    = drop_chain_reg;
             fail_count_next[drop_chain_reg*2+:2] = fail_count_reg[drop_chain_reg*2+:2] + 2'd1;
             if (fail_count_reg[drop_chain_reg*2+:2] == 2'd0) begin
-              orig_pe_src_next[drop_chain_reg]      = event_pe_src_reg[drop_chain_reg];
-              orig_pe_next[drop_chain_reg*PW+:PW]   = event_pe_reg[drop_chain_reg*PW+:PW];
-              orig_word_next[drop_chain_reg*WW+:WW] = event_word_reg[drop_chain_reg*WW+:WW];
+              orig_pe_src_next[drop_chain_reg]    = event_pe_src_reg[drop_chain_reg];
+              orig_pe_next[drop_chain_reg*PW+:PW] = event_pe_reg[drop_chain_reg*PW+:PW];
             end
           end
         end
@@ -557,9 +549,8 @@ module lkb_fmgr #(
               if (event_fail_reg[c]) begin
                 fail_count_next[c*2+:2] = fail_count_reg[c*2+:2] + 2'd1;
                 if (fail_count_reg[c*2+:2] == 2'd0) begin
-                  orig_pe_src_next[c]      = event_pe_src_reg[c];
-                  orig_pe_next[c*PW+:PW]   = event_pe_reg[c*PW+:PW];
-                  orig_word_next[c*WW+:WW] = event_word_reg[c*WW+:WW];
+                  orig_pe_src_next[c]    = event_pe_src_reg[c];
+                  orig_pe_next[c*PW+:PW] = event_pe_reg[c*PW+:PW];
                 end
               end
             end
@@ -636,13 +627,11 @@ module lkb_fmgr #(
       fail_count_reg         <= 4'd0;
       orig_pe_src_reg        <= 2'b00;
       orig_pe_reg            <= {(2 * PW) {1'b0}};
-      orig_word_reg          <= {(2 * WW) {1'b0}};
       event_open_reg         <= 1'b0;
       event_id_reg           <= 1'b0;
       event_fail_reg         <= 2'b00;
       event_pe_src_reg       <= 2'b00;
       event_pe_reg           <= {(2 * PW) {1'b0}};
-      event_word_reg         <= {(2 * WW) {1'b0}};
       event_verify_reg       <= 1'b0;
       retired_mask_reg       <= {NUM_PE{1'b0}};
       retired_count_reg      <= 3'd0;
@@ -659,6 +648,8 @@ module lkb_fmgr #(
       stage_valid_reg        <= {NUM_SRC{1'b0}};
       stage_alarm_reg        <= {(NUM_SRC * AW) {1'b0}};
       stage_flush_reg        <= 1'b0;
+      stage_alarm2_valid_reg <= 1'b0;
+      stage_alarm2_reg       <= {AW{1'b0}};
       stage_id_reg           <= 1'b0;
       stage_extra_reg        <= 1'b0;
       stage_extra_action_reg <= `LKB_ACT_FLUSH;
@@ -684,13 +675,11 @@ module lkb_fmgr #(
       fail_count_reg         <= fail_count_next;
       orig_pe_src_reg        <= orig_pe_src_next;
       orig_pe_reg            <= orig_pe_next;
-      orig_word_reg          <= orig_word_next;
       event_open_reg         <= event_open_next;
       event_id_reg           <= event_id_next;
       event_fail_reg         <= event_fail_next;
       event_pe_src_reg       <= event_pe_src_next;
       event_pe_reg           <= event_pe_next;
-      event_word_reg         <= event_word_next;
       event_verify_reg       <= event_verify_next;
       retired_mask_reg       <= retired_mask_next;
       retired_count_reg      <= retired_count_next;
@@ -707,6 +696,8 @@ module lkb_fmgr #(
       stage_valid_reg        <= stage_valid_next;
       stage_alarm_reg        <= alarm_all;
       stage_flush_reg        <= zeroize_cmd;
+      stage_alarm2_valid_reg <= arr_alarm2_valid && arr_alarm_valid && (state_reg != ST_LOCK);
+      stage_alarm2_reg       <= arr_alarm2;
       stage_id_reg           <= event_id_next;
       stage_extra_reg        <= stage_extra_next;
       stage_extra_action_reg <= stage_extra_action_next;
@@ -732,15 +723,24 @@ module lkb_fmgr #(
   assign locked       = locked_reg;
   assign abort_count  = abort_count_reg;
 
-  // Log entries from the stage, the extra entry (LOCK or FLUSH) being the newest
+  // Log entries from the stage in log order: the array's record, its record of the other chain,
+  // then the other sources, the extra entry (LOCK or FLUSH) being the newest
+  localparam NUM_REC = NUM_SRC + 1;
+
   wire [NUM_LOG_IN-1:0] log_valid;
   wire [NUM_LOG_IN*EW-1:0] log_entry;
   wire [NUM_LOG_IN-1:0] log_pending;
+  wire [NUM_REC*AW-1:0] log_rec = {
+    stage_alarm_reg[NUM_SRC*AW-1:AW], stage_alarm2_reg, stage_alarm_reg[AW-1:0]
+  };
+  wire [NUM_REC-1:0] log_rec_valid = {
+    stage_valid_reg[NUM_SRC-1:1], stage_alarm2_valid_reg, stage_valid_reg[0]
+  };
 
   genvar g;
   generate
-    for (g = 0; g < NUM_SRC; g = g + 1) begin : g_log_in
-      wire [AW-1:0] rec = stage_alarm_reg[g*AW+:AW];
+    for (g = 0; g < NUM_REC; g = g + 1) begin : g_log_in
+      wire [AW-1:0] rec = log_rec[g*AW+:AW];
       assign log_entry[g*EW+:EW] = {
         job_tag,
         rec[`LKB_AL_DETAIL],
@@ -752,14 +752,14 @@ module lkb_fmgr #(
         stage_flush_reg ? `LKB_ACT_FLUSH : 3'd0,
         rec[`LKB_AL_SRC]
       };
-      assign log_valid[g] = stage_valid_reg[g];
+      assign log_valid[g] = log_rec_valid[g];
       assign log_pending[g] = !stage_flush_reg;
     end
   endgenerate
 
-  assign log_entry[NUM_SRC*EW+:EW] = {job_tag, 41'd0, stage_extra_action_reg, SRC_NONE};
-  assign log_valid[NUM_SRC] = stage_extra_reg;
-  assign log_pending[NUM_SRC] = 1'b0;
+  assign log_entry[NUM_REC*EW+:EW] = {job_tag, 41'd0, stage_extra_action_reg, SRC_NONE};
+  assign log_valid[NUM_REC] = stage_extra_reg;
+  assign log_pending[NUM_REC] = 1'b0;
 
   lkb_elog #(
       .NUM_IN(NUM_LOG_IN)

@@ -42,7 +42,9 @@ module lkb_mmarray #(
     output wire                      qf_chain,
     output wire                      alarm_valid,
     output wire [  `LKB_ALARM_W-1:0] alarm,
-    output wire                      alarm_one
+    output wire                      alarm_one,
+    output wire                      alarm2_valid,
+    output wire [  `LKB_ALARM_W-1:0] alarm2
 );
 
   localparam WW = `LKB_WORD_W;
@@ -751,6 +753,34 @@ module lkb_mmarray #(
     end
   end
 
+  // PE errors of the other chain in the same cycle give a second record for the error log: the
+  // lowest PE in error whose slot runs the other chain
+  reg pe2_hit;
+  reg [`LKB_PE_W-1:0] pe2_sel;
+  reg [`LKB_ASRC_W-1:0] pe2_src;
+  reg [`LKB_WIDX_W-1:0] pe2_word;
+  reg [`LKB_ITER_W-1:0] pe2_iter;
+  integer d;
+  always @(*) begin
+    pe2_hit  = 1'b0;
+    pe2_sel  = {`LKB_PE_W{1'b0}};
+    pe2_src  = `LKB_ASRC_NONE;
+    pe2_word = {`LKB_WIDX_W{1'b0}};
+    pe2_iter = {`LKB_ITER_W{1'b0}};
+    for (d = NUM_PE - 1; d >= 0; d = d - 1) begin
+      if ((pe_err_csa[d] || pe_err_reg[d] || pe_err_qadd[d] || pe_err_pass[d]) &&
+          (slot_chain_reg[d] != pe_chain)) begin
+        pe2_hit = 1'b1;
+        pe2_sel = d[`LKB_PE_W-1:0];
+        pe2_word = pe_err_word[d*`LKB_WIDX_W+:`LKB_WIDX_W];
+        pe2_iter = pe_err_iter[d*`LKB_ITER_W+:`LKB_ITER_W];
+        pe2_src  = pe_err_csa[d] ? `LKB_ASRC_PE_CSA :
+                   pe_err_reg[d] ? `LKB_ASRC_PE_REG :
+                   pe_err_qadd[d] ? `LKB_ASRC_PE_QADD : `LKB_ASRC_PE_PASS;
+      end
+    end
+  end
+
   wire bypass_link_err = |by_err_link;
   wire bypass_op_err = |by_err_op;
   wire bypass_chain = |((by_err_link | by_err_op) & slot_chain_reg);
@@ -865,6 +895,26 @@ module lkb_mmarray #(
     end
   end
 
+  reg alarm2_valid_reg;
+  reg [`LKB_ALARM_W-1:0] alarm2_reg;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      alarm2_valid_reg <= 1'b0;
+      alarm2_reg       <= {`LKB_ALARM_W{1'b0}};
+    end else begin
+      alarm2_valid_reg <= busy_any && pe_hit && pe2_hit;
+      alarm2_reg <= {
+        pe2_src,
+        !pe_chain,
+        pe2_sel,
+        pe2_word,
+        pe2_iter,
+        {(16 - `LKB_SLOT_W) {1'b0}},
+        pe_chain ? sc_dst_slot[0+:`LKB_SLOT_W] : sc_dst_slot[`LKB_SLOT_W+:`LKB_SLOT_W]
+      };
+    end
+  end
+
   // The array takes an operation while a schedule is free; lkb_seq sends only the other chain
   // while one operation is in flight
   wire all_quiet = ~|pe_busy;
@@ -884,5 +934,7 @@ module lkb_mmarray #(
   assign alarm_valid = alarm_valid_reg;
   assign alarm = alarm_reg;
   assign alarm_one = alarm_one_reg;
+  assign alarm2_valid = alarm2_valid_reg;
+  assign alarm2 = alarm2_reg;
 
 endmodule

@@ -176,6 +176,8 @@ module lkb_top #(
   // Alarms
   wire                        arr_alarm_valid;
   wire [    `LKB_ALARM_W-1:0] arr_alarm;
+  wire                        arr_alarm2_valid;
+  wire [    `LKB_ALARM_W-1:0] arr_alarm2;
   wire                        fadd_alarm_valid;
   wire [    `LKB_ALARM_W-1:0] fadd_alarm;
   wire                        resid_alarm_valid;
@@ -433,7 +435,9 @@ module lkb_top #(
       .qf_chain    (qf_chain),
       .alarm_valid (arr_alarm_valid),
       .alarm       (arr_alarm),
-      .alarm_one   (arr_alarm_one)
+      .alarm_one   (arr_alarm_one),
+      .alarm2_valid(arr_alarm2_valid),
+      .alarm2      (arr_alarm2)
   );
 
   lkb_fadd u_fadd (
@@ -520,6 +524,8 @@ module lkb_top #(
       .arr_alarm_valid  (arr_alarm_valid),
       .arr_alarm        (arr_alarm),
       .arr_alarm_one    (arr_alarm_one),
+      .arr_alarm2_valid (arr_alarm2_valid),
+      .arr_alarm2       (arr_alarm2),
       .fadd_alarm_valid (fadd_alarm_valid),
       .fadd_alarm       (fadd_alarm),
       .fadd_alarm_one   (fadd_alarm_one),

@@ -390,6 +390,30 @@ class lkb_retry_tests extends lkb_perf_tests;
     env.run_one(crt_job(signer, 1, 2, rand_below(signer.n)));
   endtask
 
+  // Both entries of the cycle in which PE errors of both chains arrived: each
+  // with its chain, PE and word as its single flip gave them, the entry of the
+  // lower PE logged first, so one index above the other (0 is the newest)
+  task check_pair_entries(bit [63:0] entries[$], int pe[2], bit chain[2], int word[2], string what);
+    int at[2] = '{-1, -1};
+    int low = pe[0] < pe[1] ? 0 : 1;
+    for (int k = 0; k < 2; k++) begin
+      foreach (entries[i]) begin
+        if (at[k] >= 0) break;
+        if (entries[i][`LKB_ELOG_ACT] == `LKB_ACT_RETRY && is_pe_source(entries[i][`LKB_ELOG_SRC]) &&
+            entries[i][`LKB_ELOG_CHAIN] == chain[k] && int'(entries[i][`LKB_ELOG_PE]) == pe[k] &&
+            int'(entries[i][`LKB_ELOG_WORD]) == word[k])
+          at[k] = i;
+      end
+      lkb_report::check(at[k] >= 0, $sformatf(
+                        "%s: no RETRY entry of chain %0d naming PE %0d and word %0d", what, chain[k],
+                        pe[k], word[k]));
+    end
+    if (at[0] >= 0 && at[1] >= 0)
+      lkb_report::check(at[low] == at[1-low] + 1, $sformatf(
+                        "%s: the entry of PE %0d is at index %0d and that of PE %0d at %0d",
+                        what, pe[low], at[low], pe[1-low], at[1-low]));
+  endtask
+
   // 2. PE errors of both chains in one cycle. Each flip alone is run first, at
   // the same point, so that the double run is known to raise both errors in
   // the same cycle.
@@ -408,6 +432,8 @@ class lkb_retry_tests extends lkb_perf_tests;
       longint unsigned offset[2];
       bit one_chain[2];
       int pe[2];
+      int alarm_pe[2];
+      int word[2];
       bit chain[2];
       bit usable = 1;
       string what;
@@ -439,8 +465,12 @@ class lkb_retry_tests extends lkb_perf_tests;
         show_decisions(what);
         if (first < 0 || lkb_retry_ctl::alarm_unit[first] != 0) usable = 0;
         else begin
+          bit [`LKB_ALARM_W-1:0] record = lkb_retry_ctl::alarm_record[first];
           offset[k] = lkb_retry_ctl::alarm_cycle[first] - lkb_retry_ctl::pair_cycle;
           one_chain[k] = lkb_retry_ctl::alarm_one[first];
+          alarm_pe[k] = int'(record[`LKB_AL_PE]);
+          word[k] = int'(record[`LKB_AL_WORD]);
+          if (!is_pe_source(record[`LKB_AL_SRC])) usable = 0;
         end
         disarm_all();
       end
@@ -515,11 +545,7 @@ class lkb_retry_tests extends lkb_perf_tests;
         read_job_log(faulted, entries);
         lkb_report::check(count_entries(entries, `LKB_ACT_RETRY, 1) != 0, {
                           what, ": no RETRY entry of a PE alarm"});
-        // The array sends one alarm record per cycle, so the log may lack the
-        // other chain's error. That is printed here, not checked.
-        $display("%s: RETRY entries of PE alarms, %0d of chain %0d and %0d of chain %0d", what,
-                 count_entries(entries, `LKB_ACT_RETRY, 1, int'(chain[0])), chain[0],
-                 count_entries(entries, `LKB_ACT_RETRY, 1, int'(chain[1])), chain[1]);
+        check_pair_entries(entries, alarm_pe, chain, word, what);
         expect_clean_log(entries, what);
         expect_regs_after(what, 0, 0);
         show_job_log(what, faulted);
@@ -733,6 +759,63 @@ class lkb_retry_tests extends lkb_perf_tests;
     end
     expect_regs_after({what, ", later jobs"}, 0, 32'h4);
     disarm_all();
+  endtask
+
+  // 4b. Two transients in one PE of one multiplication, at different words: the
+  // original fails at one word of PE 1 and its retry at another. The PE alone
+  // decides the retirement, so PE 1 is retired although it is sound, and the
+  // job ends with the model's result on the remaining PEs.
+  task test_two_transients();
+    int pair;
+    int first;
+    int again;
+    lkb_job faulted;
+    bit [63:0] entries[$];
+    bit [7:0] none[$];
+    bit [`LKB_ALARM_W-1:0] original;
+    bit [`LKB_ALARM_W-1:0] retried;
+    string what = "two transients in PE 1 at different words";
+    start_signer();
+    clean_crt();
+    pair = find_pair(nth_mm_after(last_table_write() + 1, 20));
+    if (!found(pair, "a pair of the exponentiation")) return;
+
+    lkb_retry_ctl::clear_plans();
+    plan_stage(0, 1, 0, 2);
+    plan_stage(1, 1, 0, 6);
+    arm_plan(pair - 1);
+    faulted = crt_job(signer, 1, 1, rand_below(signer.n));
+    run_faulted(faulted, none, what);
+    for (int stage = 0; stage < 2; stage++)
+      lkb_report::check(lkb_retry_ctl::stage_fired[stage], $sformatf(
+                        "%s: flip %0d was never made", what, stage));
+    first = alarm_after(lkb_retry_ctl::stage_cycle[0]);
+    again = alarm_after(lkb_retry_ctl::stage_cycle[1]);
+    $display("%s: first alarm %s", what, alarm_text(first));
+    $display("%s: alarm of the retry %s", what, alarm_text(again));
+    show_decisions(what);
+    read_job_log(faulted, entries);
+    show_job_log(what, faulted);
+    disarm_all();
+    if (first < 0 || again < 0) begin
+      lkb_report::check(0, {what, ": a flip raised no alarm"});
+      return;
+    end
+    original = lkb_retry_ctl::alarm_record[first];
+    retried  = lkb_retry_ctl::alarm_record[again];
+    lkb_report::check(is_pe_source(original[`LKB_AL_SRC]) && is_pe_source(retried[`LKB_AL_SRC]) &&
+                      original[`LKB_AL_PE] == 1 && retried[`LKB_AL_PE] == 1, {
+                      what, ": the two alarms do not both name PE 1"});
+    lkb_report::check(original[`LKB_AL_WORD] != retried[`LKB_AL_WORD], {
+                      what, ": the two alarms name the same word"});
+    lkb_report::check(count_entries(entries, `LKB_ACT_RETIRE, 1, -1, 1) != 0, {
+                      what, ": no RETIRE entry naming PE 1"});
+    lkb_report::check(count_entries(entries, `LKB_ACT_ABORT) == 0, {what, ": ABORT entry"});
+    expect_regs_after(what, 0, 32'h2);
+
+    // Later jobs run on the remaining PEs
+    env.run_one(crt_job(signer, 1, 2, rand_below(signer.n)));
+    expect_regs_after({what, ", a later job"}, 0, 32'h2);
   endtask
 
   // 5. A failure in the last multiplication of one chain after the other chain
@@ -1132,6 +1215,7 @@ class lkb_retry_tests extends lkb_perf_tests;
       "retry_third": test_retry_again("third");
       "retry_permanent": test_permanent(0);
       "retry_permanent_start": test_permanent(1);
+      "retry_two_transients": test_two_transients();
       "retry_last_mm": test_last_mm();
       "retry_soak_a": test_soak("0064_a", 11, 40);
       "retry_soak_b": test_soak("0095_a", 23, 40);

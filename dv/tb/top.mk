@@ -25,6 +25,7 @@ TOP_RETRY_TESTS := retry_rollback retry_two_chains retry_other_pe retry_same_pe 
   retry_permanent retry_permanent_start retry_last_mm retry_soak_a retry_soak_b retry_soak_c \
   retry_soak_pe retry_dst_bank
 TOP_FAULT_TESTS += seq_erow
+TOP_RETRY_TESTS += retry_two_transients
 
 # Cycle watchdogs; a test still running at its limit fails
 TOP_WATCHDOG_reduced := 4000000
@@ -87,7 +88,7 @@ $(BUILD)/top-full/Vlkb_tb_top: $(TOP_PE_LIB) $(TOP_TB_DEPS)
 # failing run of a test in TOP_KNOWN_FAIL, is reported and does not fail the
 # target. Every other failure does.
 TOP_KNOWN_TARGET_MISS :=
-TOP_KNOWN_FAIL := retry_permanent
+TOP_KNOWN_FAIL :=
 
 # $(1) build, $(2) test, $(3) make target, $(4) watchdog, $(5) extra plusargs,
 # $(6) keep going. The verdict (pass, known or fail) goes next to the log. A

@@ -9,6 +9,8 @@ module lkb_fmgr_chk #(
     input wire              rst_n,
     input wire              arr_alarm_valid,
     input wire              arr_alarm_chain,
+    input wire              arr_alarm2_valid,
+    input wire              arr_alarm2_chain,
     input wire              fadd_alarm_valid,
     input wire              fadd_alarm_chain,
     input wire              resid_alarm_valid,
@@ -94,6 +96,11 @@ module lkb_fmgr_chk #(
     else if (flush_age != 6'd0 && flush_age != 6'd63) flush_age <= flush_age + 6'd1;
   end
 
+  // The array's record of the other chain comes only with its first record
+  a_alarm2_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arr_alarm2_valid |-> arr_alarm_valid && (arr_alarm2_chain != arr_alarm_chain));
+
   // Commit
   a_commit_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(op_commit && (op_retry || op_abort)));
@@ -171,6 +178,8 @@ bind lkb_fmgr lkb_fmgr_chk #(
     .rst_n            (rst_n),
     .arr_alarm_valid  (arr_alarm_valid),
     .arr_alarm_chain  (arr_alarm[`LKB_AL_CHAIN]),
+    .arr_alarm2_valid (arr_alarm2_valid),
+    .arr_alarm2_chain (arr_alarm2[`LKB_AL_CHAIN]),
     .fadd_alarm_valid (fadd_alarm_valid),
     .fadd_alarm_chain (fadd_alarm[`LKB_AL_CHAIN]),
     .resid_alarm_valid(resid_alarm_valid),

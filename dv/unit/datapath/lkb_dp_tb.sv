@@ -82,6 +82,8 @@ module lkb_dp_tb;
   wire resid_alarm_valid;
   wire [`LKB_ALARM_W-1:0] resid_alarm;
   wire arr_alarm_one;
+  wire arr_alarm2_valid;
+  wire [`LKB_ALARM_W-1:0] arr_alarm2;
   wire fadd_alarm_one;
   wire resid_alarm_one;
   wire [3:0] arr_rd_req;
@@ -132,7 +134,9 @@ module lkb_dp_tb;
       .qf_chain    (qf_chain),
       .alarm_valid (arr_alarm_valid),
       .alarm       (arr_alarm),
-      .alarm_one   (arr_alarm_one)
+      .alarm_one   (arr_alarm_one),
+      .alarm2_valid(arr_alarm2_valid),
+      .alarm2      (arr_alarm2)
   );
 
   // Residue of every engine write as the memory stores it, one cycle after the request
@@ -250,6 +254,8 @@ module lkb_dp_tb;
       .arr_alarm_valid  (arr_alarm_valid),
       .arr_alarm        (arr_alarm),
       .arr_alarm_one    (arr_alarm_one),
+      .arr_alarm2_valid (arr_alarm2_valid),
+      .arr_alarm2       (arr_alarm2),
       .fadd_alarm_valid (fadd_alarm_valid),
       .fadd_alarm       (fadd_alarm),
       .fadd_alarm_one   (fadd_alarm_one),

@@ -11,6 +11,8 @@ interface lkb_fmgr_if #(
   logic [             4:0] alarm_valid;
   logic [`LKB_ALARM_W-1:0] alarm           [5];
   logic [             4:0] alarm_one;
+  logic                    alarm2_valid;
+  logic [`LKB_ALARM_W-1:0] alarm2;
   logic                    op_issue;
   logic [   `LKB_OP_W-1:0] op_desc;
   logic                    op_end;

@@ -79,6 +79,10 @@ package lkb_fmgr_pkg;
     int fails[2];
     bit orig_valid[2];
     alarm_t orig[2];
+
+    // Alarms of the next event that only go to the log (the array's record of the other
+    // chain), by their index in the event
+    bit log_only[$];
     bit [31:0] retired;
     int retired_n;
     int abort_count;
@@ -99,7 +103,9 @@ package lkb_fmgr_pkg;
       reset();
     endfunction
 
+    // The environment drives a tag of zero from reset until the next job starts
     function void reset();
+      tag = 0;
       retired = 0;
       retired_n = 0;
       abort_count = 0;
@@ -195,11 +201,15 @@ package lkb_fmgr_pkg;
       int new_retired;
       bit [2:0] action;
 
-      if (locked || al.size() == 0) return;
+      if (locked || al.size() == 0) begin
+        log_only.delete();
+        return;
+      end
       expect_ev(EV_FLUSH);
       if (!job_active || voided) begin
         foreach (al[i]) add_log(al[i], `LKB_ACT_FLUSH);
         inflight = '{0, 0};
+        log_only.delete();
         return;
       end
 
@@ -207,10 +217,12 @@ package lkb_fmgr_pkg;
       first  = '{-1, -1};
       verify = 0;
       foreach (al[i]) begin
+        if (i < log_only.size() && log_only[i]) continue;
         fail[al[i].chain] = 1;
         if (first[al[i].chain] < 0) first[al[i].chain] = i;
         if (al[i].src == `LKB_ASRC_VERIFY) verify = 1;
       end
+      log_only.delete();
 
       // Third failure, VERIFY, or a retirement that cannot be made
       give_up = verify || timed_out;
@@ -219,9 +231,8 @@ package lkb_fmgr_pkg;
       for (int c = 0; c < 2; c++) begin
         if (!fail[c]) continue;
         if (fails[c] + 1 >= MaxFailures) give_up = 1;
-        else if (fails[c] == 1 && orig_valid[c] && is_pe(
-                al[first[c]].src
-            ) && al[first[c]].pe == orig[c].pe && al[first[c]].word == orig[c].word)
+        else if (fails[c] == 1 && orig_valid[c] && is_pe(al[first[c]].src) &&
+                 al[first[c]].pe == orig[c].pe)
           need[c] = 1;
       end
       for (int c = 0; c < 2; c++) begin
@@ -280,6 +291,7 @@ package lkb_fmgr_pkg;
     fmgr_model model;
     ev_t seen[$];
     alarm_t pending[$];
+    bit pending_log_only[$];
     int cycle;
     int min_drain;
     int max_drain;
@@ -376,6 +388,8 @@ package lkb_fmgr_pkg;
       vif.alarm_valid = 0;
       vif.alarm_one   = 0;
       foreach (vif.alarm[i]) vif.alarm[i] = 0;
+      vif.alarm2_valid = 0;
+      vif.alarm2       = 0;
       vif.op_issue     = 0;
       vif.op_desc      = 0;
       vif.op_end       = 0;
@@ -402,6 +416,7 @@ package lkb_fmgr_pkg;
       model.thresh = int'(`LKB_ABORT_THRESH_RESET);
       seen.delete();
       pending.delete();
+      pending_log_only.delete();
     endtask
 
     task automatic set_thresh(int value);
@@ -480,6 +495,24 @@ package lkb_fmgr_pkg;
       vif.alarm_valid = 0;
     endtask
 
+    // PE errors of both chains in one cycle: the array's record and its record of the other
+    // chain, which only goes to the log
+    task automatic fire_pair(alarm_t first, alarm_t second, output int at);
+      vif.alarm_valid[BUS_ARR] = 1;
+      vif.alarm[BUS_ARR] = first;
+      vif.alarm2_valid = 1;
+      vif.alarm2 = second;
+      at = cycle;
+      while (pending_log_only.size() < pending.size()) pending_log_only.push_back(0);
+      pending.push_back(first);
+      pending_log_only.push_back(0);
+      pending.push_back(second);
+      pending_log_only.push_back(1);
+      tick();
+      vif.alarm_valid = 0;
+      vif.alarm2_valid = 0;
+    endtask
+
     // An alarm that its source ties to the one chain it names
     task automatic fire_one(bus_e bus, alarm_t al);
       vif.alarm_one[bus] = 1;
@@ -502,8 +535,11 @@ package lkb_fmgr_pkg;
 
     // Hands the open event to the model, lets the design settle and compares pulses
     task automatic settle(string what, bit voided = 0, int cycles = 70);
+      model.log_only = pending_log_only;
       if (pending.size() != 0) model.alarms(pending, voided);
       pending.delete();
+      pending_log_only.delete();
+      model.log_only.delete();
       tick(cycles);
       compare_events(what);
     endtask
@@ -579,6 +615,7 @@ package lkb_fmgr_pkg;
       test_three_failures();
       test_retire();
       test_no_retire();
+      test_pair_log();
       test_retire_limit();
       test_verify();
       test_lock();
@@ -694,6 +731,26 @@ package lkb_fmgr_pkg;
       env.end_op(0);
       env.settle("retire, commit");
       env.check_state("retire, commit");
+
+      // The PE alone decides: the same PE at another word in the retry retires it as well,
+      // in either chain
+      for (int chain = 0; chain < 2; chain++) begin
+        env.reset();
+        env.job_start(16'h0410 + 16'(chain));
+        env.issue(1'(chain));
+        env.tick(2);
+        env.fire1(BUS_ARR, mk(`LKB_ASRC_PE_PASS, 1'(chain), pe_at(0), 8'd8));
+        env.settle("other word, original");
+        env.issue(1'(chain));
+        env.tick(2);
+        env.fire1(BUS_ARR, mk(`LKB_ASRC_PE_CSA, 1'(chain), pe_at(0), 8'd2));
+        env.settle("other word, retry");
+        env.check_state("other word, retired");
+        env.issue(1'(chain));
+        env.end_op(1'(chain));
+        env.settle("other word, commit");
+        env.check_state("other word");
+      end
     endtask
 
     task automatic test_no_retire();
@@ -723,21 +780,56 @@ package lkb_fmgr_pkg;
       env.settle("other PE, commit");
       env.check_state("other PE");
 
-      // Same PE, another word: no retirement
-      for (int chain = 0; chain < 2; chain++) begin
-        env.issue(1'(chain));
-        env.tick(2);
-        env.fire1(BUS_ARR, mk(`LKB_ASRC_PE_PASS, 1'(chain), pe_at(0), 8'd8));
-        env.settle("other word, original");
-        env.issue(1'(chain));
-        env.tick(2);
-        env.fire1(BUS_ARR, mk(`LKB_ASRC_PE_PASS, 1'(chain), pe_at(0), 8'd9));
-        env.settle("other word, retry");
-        env.issue(1'(chain));
-        env.end_op(1'(chain));
-        env.settle("other word, commit");
-      end
-      env.check_state("other word");
+      // Same PE in the original and in the second retry: no retirement, the third failure aborts
+      env.issue(0);
+      env.tick(2);
+      env.fire1(BUS_ARR, mk(`LKB_ASRC_PE_CSA, 0, pe_at(0), 8'd3));
+      env.settle("same PE in the second retry, original");
+      env.issue(0);
+      env.tick(2);
+      env.fire1(BUS_ARR, mk(`LKB_ASRC_PE_CSA, 0, pe_at(1), 8'd3));
+      env.settle("same PE in the second retry, first retry");
+      env.issue(0);
+      env.tick(2);
+      env.fire1(BUS_ARR, mk(`LKB_ASRC_PE_CSA, 0, pe_at(0), 8'd3));
+      env.settle("same PE in the second retry, second retry");
+      env.check_state("same PE in the second retry");
+    endtask
+
+    // PE errors of both chains in one cycle give two log entries, the array's record first, and
+    // only the first counts for the decision. Nine such cycles in one event overflow the log,
+    // which keeps the newest 16 entries.
+    task automatic test_pair_log();
+      int at;
+      env.reset();
+      env.job_start(16'h0707);
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      env.fire_pair(mk(`LKB_ASRC_PE_CSA, 0, pe_at(1), 8'd3, 8'd4, 16'h0001),
+                    mk(`LKB_ASRC_PE_REG, 1, pe_at(0), 8'd6, 8'd4, 16'h0009), at);
+      env.end_op(0, 1);
+      env.end_op(1, 1);
+      env.settle("pair of records");
+      env.check_state("pair of records");
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      env.end_op(0);
+      env.end_op(1);
+      env.settle("pair of records, commits");
+
+      env.issue(0);
+      env.issue(1);
+      env.tick(2);
+      for (int k = 0; k < 9; k++)
+        env.fire_pair(mk(`LKB_ASRC_PE_PASS, 1, pe_at(0), 8'(k), 8'd1, 16'h0002),
+                      mk(`LKB_ASRC_PE_CSA, 0, pe_at(1), 8'(k + 1), 8'd1, 16'h0008), at);
+      env.end_op(0, 1);
+      env.end_op(1, 1);
+      env.settle("pairs past the log depth");
+      env.check_state("pairs past the log depth");
+      env.job_end();
     endtask
 
     task automatic test_retire_limit();

@@ -25,6 +25,8 @@ module lkb_fmgr_tb;
       .arr_alarm_valid  (vif.alarm_valid[BUS_ARR]),
       .arr_alarm        (vif.alarm[BUS_ARR]),
       .arr_alarm_one    (vif.alarm_one[BUS_ARR]),
+      .arr_alarm2_valid (vif.alarm2_valid),
+      .arr_alarm2       (vif.alarm2),
       .fadd_alarm_valid (vif.alarm_valid[BUS_FADD]),
       .fadd_alarm       (vif.alarm[BUS_FADD]),
       .fadd_alarm_one   (vif.alarm_one[BUS_FADD]),
