@@ -723,6 +723,12 @@ way.
 Because one alarm record is sent per cycle, the flag also covers the errors
 that lost the priority selection.
 
+The record names the lowest PE in error. When PE errors of both chains
+arrive in one cycle, the array also sends a second record (``alarm2``) with
+the lowest PE in error of the other chain. lkb_fmgr writes it to the error log
+right after the first and does not use it for its decision, because the first
+record already flushes both chains.
+
 Vector unit (lkb_fadd)
 ----------------------
 
@@ -1049,7 +1055,8 @@ loop starts, and each further row as the loop crosses into it, while the
 squarings of the new window run. A read goes out only while no operation that
 reads or writes HB is in flight. A window multiplication waits until its row
 is in, which in a fault-free job it always is, so no cycle is spent on reads.
-The row of e for the verification is read at the start of RSA_CRT.
+The row of e for the verification is read at the start of RSA_CRT, and again
+by a rollback from outside a window (below).
 
 Rollback
 ~~~~~~~~
@@ -1060,7 +1067,14 @@ commits the second becomes the oldest, and when none is left the state ahead
 of the datapath is all committed and becomes the restart point. On
 ``op_retry`` lkb_seq restores this state, drops the operations in flight and
 issues again from the oldest. With a window active it first reads the current
-rows again in line.
+rows again in line. In RSA_CRT a rollback from outside a window reads the row
+of e again instead. That row is read once, at the start of the job, and is
+first used at the top window of the verification. Its digit there is checked
+as soon as the window starts, before any operation of the window has issued,
+so the restart point of that alarm always lies outside the window. Without
+the second read, a flip of the row (bit 16 for e = 65537, the whole digit of
+the top window) raised SEQ again after every rollback and the job ended in
+FAULT.
 
 The count of operations in flight decides which checkpoint an issue or a
 commit writes, so there it is read from both of its copies. An operation
@@ -1281,7 +1295,7 @@ Alarm during an operation         Flush, then retry the operation; at most two r
 Alarm of one chain, two in        Drop that chain's operation at its end and retry it
 flight                            alone (below); the other chain runs on
 First retry alarms at the same    Retire that PE before the second retry (at most four,
-PE and word as the original       at most P-1 in small builds)
+PE as the original                at most P-1 in small builds)
 Third failure, or a PE failure    Abort the job with status FAULT
 with no PE left to retire
 VERIFY alarm                      Abort with status VERIFY
@@ -1293,6 +1307,30 @@ Zeroize command or lock           Stop lkb_seq, cancel the running and queued jo
 
 Only the PE sources can retire a PE. Every alarm and every action goes into
 the 16-entry error log.
+
+Retirement rule
+~~~~~~~~~~~~~~~
+
+A PE is retired when the first alarm of an operation's original attempt and
+the first alarm of its first retry both come from PE sources and name the same
+PE. The word index is not compared. The requirements retire "a PE that fails
+twice at the same position", and we take the position to be the PE's place in
+the ring, which is what retirement removes. The word index only tells where in
+a pass the fault was seen, and a permanent fault need not show at the same word
+twice. A stuck bit that appears in the middle of a pass shows this: the
+original fails at the word where the fault appeared (word 3 in
+``retry_permanent``), the retry meets the fault from its start and fails at
+word 0, and a rule that compared words would never retire the PE. The second
+retry would fail in the same way and the job would abort. The second retry
+does not take part in the rule, because a retirement after it would need a
+third attempt, and the requirements allow two retries.
+
+The rule costs something when two transients hit the same PE of one
+operation, one in the original and one in its first retry, at any words. That
+PE is then retired although it is sound. The job still ends with the right
+result, and the engine runs on one PE fewer until reset (one iteration per
+round, see Retirement) with one of its four retirements used. A rule that compared words as well would retire it only when
+both transients hit the same word.
 
 Retry of one chain
 ~~~~~~~~~~~~~~~~~~

@@ -373,8 +373,7 @@ worked through the RTL, and each row gives the outcome.
        clear when any error other than the selected chain's PE errors is
        present.
      - ``test-top-retry`` ``retry_two_chains`` (PE errors of both chains in
-       one cycle flush both and recover; the error log keeps one of them,
-       a known issue)
+       one cycle flush both and recover, and the error log keeps both, F2)
    * - C8
      - A fault in control leaves the dropped operation running forever (a
        start with an empty A queue, a count error). Control errors
@@ -548,3 +547,56 @@ looked for results that leave the unit before the compare has seen them.
      - Low
      - None: the checks outside the unit cover these nets.
      - By reasoning
+
+Review of the retirement rule, the error log and the row of e
+-------------------------------------------------------------
+
+Three recovery gaps that were listed as known issues, each worked through with
+the failing case from its test. The rows give the case as it was and what it
+does now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - No.
+     - Case and outcome
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - F1
+     - A stuck bit in PE 2 appears in the middle of a pass. The original
+       fails at word 3, the retry meets the fault from its start and fails at
+       word 0, and the rule that compared the PE and the word never retired
+       PE 2. The second retry failed as well and the job ended in FAULT. The
+       next job retired the PE.
+     - High
+     - The PE alone decides: the first alarms of the original and of the
+       first retry name the same PE, at any word. Two transients that hit one
+       PE in those two attempts now retire a sound PE, and the job still ends
+       correct (``design.rst``, Retirement rule).
+     - ``test-top-retry`` ``retry_permanent`` (retired, correct result,
+       later jobs clean) and ``retry_two_transients`` (PE 1 at words 0 and 4,
+       retired, correct result); ``test-fmgr``
+   * - F2
+     - PE errors of both chains arrive in one cycle. The array sent one
+       record, so the error log kept only the error of the lowest PE, and
+       the other chain's PE and word were lost.
+     - Low
+     - The array sends a second record with the lowest PE in error of the
+       other chain, and lkb_fmgr logs it right after the first. It is not
+       used for the decision (known issue).
+     - ``test-top-retry`` ``retry_two_chains`` (both entries with their PE
+       and word, in order); ``test-fmgr`` (pairs, and the overflow past 16
+       entries)
+   * - F3
+     - A flip of bit 16 of the row of e in either window decoder, made any
+       time after the start of RSA_CRT and before the top window of the
+       verification. The digit is checked when that window starts, with the
+       restart point before it, and the rollback did not read the row, so
+       SEQ came back after every rollback and the job ended in FAULT.
+     - Medium
+     - A rollback from outside a window in RSA_CRT reads the row of e again
+       and waits for it, like the rows of an active window.
+     - ``test-top-fault`` ``seq_erow`` (both decoders, flips in the
+       exponentiation, in the verification's table and in its top window)

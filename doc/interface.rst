@@ -308,6 +308,23 @@ The error log keeps the last 16 alarms and actions. ELOG_SEL selects an entry
 (0 is the newest) and ELOG_DATA0 and ELOG_DATA1 return it. Entries at or past
 COUNT read as zero.
 
+The entries of the alarms of one cycle are written together, oldest first in
+this order: the array's record, the array's record of the other chain, lkb_fadd,
+lkb_resid, lkb_seq, ECC, and then a LOCK or FLUSH entry. The array's record
+names the lowest PE in error. When PE errors of both chains arrive in one
+cycle, the second record names the lowest PE in error of the other chain, so
+its entry sits at the index one below the first. An alarm entry reads ACTION 0
+until lkb_fmgr decides its event, and then gets the event's action. When more
+entries arrive than there are free places, the oldest ones are dropped and
+COUNT stays at 16. An entry dropped before its event is decided is lost with
+its action.
+
+A PE is retired (its bit in RETIRED set, and ACTION 2 on its entries of the
+deciding event) when the first alarm of an operation and the first alarm of
+that operation's first retry both come from PE sources (codes 1 to 4) and
+name the same PE, whatever their WORD. Two transient faults that hit one PE
+in those two attempts therefore retire it, and the job completes with OK.
+
 =======  ==========  ==============================================================
 Bits     Field       Meaning
 =======  ==========  ==============================================================

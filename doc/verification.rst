@@ -91,13 +91,16 @@ Target                         Contents
                                vector results and lkb_fadd's shared control, an
                                MM with len_b out of range, flips of the lkb_seq
                                step frame, job word, prepared descriptor and state
-                               code, the retry of one chain of an RSA_CRT pair
+                               code, the row of e in both window decoders, the
+                               retry of one chain of an RSA_CRT pair
                                after a PE, ring buffer, feed, fix bus, result word,
                                tag or ECC alarm, aborts and lock.
 ``test-top-retry``             The retry of one chain at the top level, written
                                from the specification: a sequencer alarm around
-                               the retry, PE errors of both chains in one cycle,
-                               second and third failures in the retry, permanent
+                               the retry, PE errors of both chains in one cycle
+                               and their two log entries, second and third
+                               failures in the retry, two transients in one PE
+                               at different words, permanent
                                PE faults with both chains in flight, failures in
                                the last multiplication of a chain and in the
                                verification, destination bank flips in setup, and
@@ -277,7 +280,8 @@ cycles and a maximum of 210 over the 323 recovered runs that converged,
 within the limit of 226. The three runs that did not recover flip bit 16 of
 the public exponent's row (``row_reg[2]`` of either window decoder). Each
 raised the same SEQ alarm again after every rollback and ended in FAULT with
-nothing released.
+nothing released. A rollback now reads that row again, and the campaign has
+not been run since (known issues).
 
 An earlier run, on the RTL before the lkb_seq hardening and the retry of one
 chain, classified 1,864 runs before it was stopped. Of its 342 alarmed runs,
@@ -428,16 +432,10 @@ not built yet, or a weakness found by a probe or by reasoning.
   wrong value, but a MONTMUL or MODEXP job has no verification to stop such a
   value. Holding the write for a cycle until the compare has passed would
   close this.
-- ``test-top-retry`` ``retry_permanent`` fails. A permanent PE fault that
-  starts in the middle of a pass makes the first failure name a later word
-  than the failure of the retry, so the PE is not retired before the second
-  retry, and the third failure aborts the job with FAULT and nothing
-  released. The next job retires the PE and completes correctly. A fault
-  present from the first issue of a pair (``retry_permanent_start``) is
-  retired as specified.
-- When PE errors of both chains arrive in one cycle, the error log records
-  only the error that wins the selection (``retry_two_chains``), although the
-  retry itself covers both.
+- When PE errors of both chains arrive in one cycle, both are logged, but
+  only the chain of the array's first record counts the failure towards its
+  retry limit and the retirement rule. The other chain's operation is retried
+  without its failure being counted (found by reasoning, no test).
 - ``test-datapath-full`` ``chainsrc`` fails. A bad feed word of one chain
   also fails the operand parity of the PEs that forward it down the ring
   after the other schedule has started, and those errors are not tied to one
@@ -459,10 +457,10 @@ not built yet, or a weakness found by a probe or by reasoning.
   ``retry_one`` low, so the release checks do not cover a retry of one chain.
   The 4,095-cycle fallback for a dropped operation that never ends (review
   case C8) is covered by reasoning only.
-- Three runs of the recovery campaign, flips of bit 16 of the public
-  exponent's row register in a window decoder of lkb_seq, end in FAULT rather
-  than a recovery, because the SEQ alarm comes back after every rollback.
-  The cause has not been traced.
+- The full recovery campaign has not been run since a rollback of lkb_seq
+  reads the row of e again. Its three runs that ended in FAULT flipped bit 16
+  of that row, and ``test-top-fault`` ``seq_erow`` makes the same flip in the
+  reduced build, where the job now recovers.
 - The campaign's digest leaves out the datapath units' state. Its shortcut
   rests on two successive matches after every operation in flight at the
   flip has committed, and on the 2.5% of converged runs that are carried to
