@@ -1069,12 +1069,11 @@ of the datapath is all committed and becomes the restart point. On
 issues again from the oldest. With a window active it first reads the current
 rows again in line. In RSA_CRT a rollback from outside a window reads the row
 of e again instead. That row is read once, at the start of the job, and is
-first used at the top window of the verification. Its digit there is checked
-as soon as the window starts, before any operation of the window has issued,
-so the restart point of that alarm always lies outside the window. Without
-the second read, a flip of the row (bit 16 for e = 65537, the whole digit of
-the top window) raised SEQ again after every rollback and the job ended in
-FAULT.
+first used at the top window of the verification. A flip of it made before
+that window is seen as soon as the window starts, before any operation of the
+window has issued, so the restart point lies outside the window. Without the
+second read, such a flip (bit 16 for e = 65537, the whole digit of the top
+window) raised SEQ again after every rollback and the job ended in FAULT.
 
 The count of operations in flight decides which checkpoint an issue or a
 commit writes, so there it is read from both of its copies. An operation
@@ -1329,8 +1328,9 @@ The rule costs something when two transients hit the same PE of one
 operation, one in the original and one in its first retry, at any words. That
 PE is then retired although it is sound. The job still ends with the right
 result, and the engine runs on one PE fewer until reset (one iteration per
-round, see Retirement) with one of its four retirements used. A rule that compared words as well would retire it only when
-both transients hit the same word.
+round, see Retirement) with one of its four retirements used. A rule that
+compared words as well would retire it only when both transients hit the same
+word.
 
 Retry of one chain
 ~~~~~~~~~~~~~~~~~~
