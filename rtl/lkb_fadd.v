@@ -6,8 +6,9 @@
 // first drives every output, and each output of the second is compared with it
 // every cycle, so a fault in the control, the read requests, the write path or
 // the flags that both lanes of one copy share still shows as a disagreement.
-// The alarm of the compare comes a cycle after the output it names, which is
-// still ahead of the commit of the operation that consumes it.
+// The compare is registered, so every write and done is held here for one
+// cycle, and a write goes to lkb_opmem only once the compare of both copies'
+// writes has passed and the held addresses still agree.
 module lkb_fadd (
     input wire clk,
     input wire rst_n,
@@ -103,6 +104,14 @@ module lkb_fadd (
   wire          main_alarm_valid;
   wire [AW-1:0] main_alarm;
   wire          main_alarm_one;
+  wire          main_idle;
+  wire          main_wr_req;
+  wire [BW-1:0] main_wr_bank;
+  wire [RW-1:0] main_wr_row;
+  wire [DW-1:0] main_wr_data;
+  wire [SW-1:0] main_wr_side;
+  wire          main_done;
+  wire          main_done_chain;
 
   lkb_fadd_core u_core_main (
       .clk        (clk),
@@ -114,25 +123,25 @@ module lkb_fadd (
       .op_desc    (op_desc),
       .ready      (ready),
       .flush      (flush),
-      .idle       (idle),
+      .idle       (main_idle),
       .rd_req     (rd_req),
       .rd_bank    (rd_bank),
       .rd_row     (rd_row),
       .rd_side    (rd_side),
       .rd_valid   (rd_valid),
       .rd_data    (rd_data),
-      .wr_req     (wr_req),
-      .wr_bank    (wr_bank),
-      .wr_row     (wr_row),
-      .wr_data    (wr_data),
-      .wr_side    (wr_side),
+      .wr_req     (main_wr_req),
+      .wr_bank    (main_wr_bank),
+      .wr_row     (main_wr_row),
+      .wr_data    (main_wr_data),
+      .wr_side    (main_wr_side),
       .res_valid  (res_valid),
       .res_word   (res_word),
       .res_chain  (res_chain),
       .res_first  (res_first),
       .res_last   (res_last),
-      .done       (done),
-      .done_chain (done_chain),
+      .done       (main_done),
+      .done_chain (main_done_chain),
       .flag_lt    (flag_lt),
       .flag_eq    (flag_eq),
       .flag_neg   (flag_neg),
@@ -198,28 +207,96 @@ module lkb_fadd (
 
   // Write port. Addresses and data hold between writes, so they are compared
   // only with a write.
-  wire wr_any = wr_req || check_wr_req;
+  wire wr_any = main_wr_req || check_wr_req;
   wire wr_addr_differ;
   wire wr_data_differ;
 
-  assign wr_addr_differ = (wr_req != check_wr_req) ||
-                          (wr_any && ((wr_bank != check_wr_bank) || (wr_row != check_wr_row) ||
-                                      (wr_side != check_wr_side)));
-  assign wr_data_differ = wr_any && (wr_data != check_wr_data);
+  assign wr_addr_differ = (main_wr_req != check_wr_req) ||
+                          (wr_any && ((main_wr_bank != check_wr_bank) ||
+                                      (main_wr_row != check_wr_row) ||
+                                      (main_wr_side != check_wr_side)));
+  assign wr_data_differ = wr_any && (main_wr_data != check_wr_data);
 
   // Ending, flags and residue outputs
   wire end_differ;
 
-  assign end_differ = (done != check_done) || (done_chain != check_done_chain) ||
+  assign end_differ = (main_done != check_done) || (main_done_chain != check_done_chain) ||
                       (flag_lt != check_flag_lt) || (flag_eq != check_flag_eq) ||
                       (flag_neg != check_flag_neg) || (vec_branch != check_vec_branch) ||
                       (vec_high != check_vec_high) || (ready != check_ready) ||
-                      (idle != check_idle);
+                      (main_idle != check_idle);
+
+  // Held write. The write of both copies waits here for the registered compare.
+  // The address half of the compared copy is held as well and checked again at
+  // the port, so a flip in the hold register itself cannot send a write astray.
+  reg          hold_req_reg;
+  reg [BW-1:0] hold_bank_reg;
+  reg [RW-1:0] hold_row_reg;
+  reg [DW-1:0] hold_data_reg;
+  reg [SW-1:0] hold_side_reg;
+  reg          hold_check_req_reg;
+  reg [BW-1:0] hold_check_bank_reg;
+  reg [RW-1:0] hold_check_row_reg;
+  reg [SW-1:0] hold_check_side_reg;
+  reg          write_differ_reg;
+  reg          done_hold_reg;
+  reg          done_chain_hold_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      hold_req_reg        <= 1'b0;
+      hold_check_req_reg  <= 1'b0;
+      write_differ_reg    <= 1'b0;
+      done_hold_reg       <= 1'b0;
+      done_chain_hold_reg <= 1'b0;
+    end else begin
+      hold_req_reg        <= main_wr_req;
+      hold_check_req_reg  <= check_wr_req;
+      write_differ_reg    <= wr_addr_differ || wr_data_differ;
+      done_hold_reg       <= main_done;
+      done_chain_hold_reg <= main_done_chain;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold_bank_reg       <= {BW{1'b0}};
+      hold_row_reg        <= {RW{1'b0}};
+      hold_data_reg       <= {DW{1'b0}};
+      hold_side_reg       <= {SW{1'b0}};
+      hold_check_bank_reg <= {BW{1'b0}};
+      hold_check_row_reg  <= {RW{1'b0}};
+      hold_check_side_reg <= {SW{1'b0}};
+    end else begin
+      hold_bank_reg       <= main_wr_bank;
+      hold_row_reg        <= main_wr_row;
+      hold_data_reg       <= main_wr_data;
+      hold_side_reg       <= main_wr_side;
+      hold_check_bank_reg <= check_wr_bank;
+      hold_check_row_reg  <= check_wr_row;
+      hold_check_side_reg <= check_wr_side;
+    end
+  end
+
+  wire hold_split = (hold_req_reg != hold_check_req_reg) ||
+                    (hold_req_reg && ((hold_bank_reg != hold_check_bank_reg) ||
+                                      (hold_row_reg != hold_check_row_reg) ||
+                                      (hold_side_reg != hold_check_side_reg)));
+
+  assign wr_req = hold_req_reg && !write_differ_reg && !hold_split;
+  assign wr_bank = hold_bank_reg;
+  assign wr_row = hold_row_reg;
+  assign wr_data = hold_data_reg;
+  assign wr_side = hold_side_reg;
+  assign done = done_hold_reg;
+  assign done_chain = done_chain_hold_reg;
+  assign idle = main_idle && !hold_req_reg && !done_hold_reg;
 
   // Compare alarm. A disagreement in written data alone belongs to the chain
   // of that word, as a lane mismatch does. Any other one comes from control
-  // that both chains share.
-  wire ctl_differ = (|rd_differ) || wr_addr_differ || end_differ;
+  // that both chains share, and so does a split of the held addresses, which
+  // is raised a cycle after the write it stopped.
+  wire ctl_differ = (|rd_differ) || wr_addr_differ || end_differ || hold_split;
   wire cmp_chain = check_wr_req ? check_wr_side[`LKB_SIDE_CHAIN] :
                    check_rd_req[0] ? check_rd_side[`LKB_SIDE_CHAIN] : check_done_chain;
   wire [SLW-1:0] cmp_slot = check_wr_req ? check_wr_side[`LKB_SIDE_SLOT] :

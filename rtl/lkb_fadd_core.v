@@ -84,8 +84,6 @@ module lkb_fadd_core (
   localparam [`LKB_OPC_W-1:0] OP_PROD = `LKB_OP_PROD;
   localparam [`LKB_OPC_W-1:0] OP_PRODNT = `LKB_OP_PRODNT;
   localparam [`LKB_OPC_W-1:0] OP_ADD = `LKB_OP_ADD;
-  localparam [`LKB_OPC_W-1:0] OP_SUB = `LKB_OP_SUB;
-  localparam [`LKB_OPC_W-1:0] OP_CMP = `LKB_OP_CMP;
   localparam [`LKB_OPC_W-1:0] OP_DBL = `LKB_OP_DBL;
   localparam [`LKB_OPC_W-1:0] OP_CANON = `LKB_OP_CANON;
   localparam [`LKB_OPC_W-1:0] OP_NINV = `LKB_OP_NINV;
@@ -163,38 +161,20 @@ module lkb_fadd_core (
   wire                  cfg_final_next = cfg_load ? setup_final : cfg_final_reg;
 
   // Results of a first pass and of the sign read
-  reg                   sign_reg;
-  reg                   sign_next;
-  reg                   ge_reg;
-  reg                   ge_next;
-  reg                   borrow_reg;
-  reg                   borrow_next;
-  reg                   carry_flag_reg;
-  reg                   carry_flag_next;
-  reg                   eq_acc_reg;
-  reg                   eq_acc_next;
-  reg                   flag_lt_reg;
-  reg                   flag_lt_next;
-  reg                   flag_eq_reg;
-  reg                   flag_eq_next;
-  reg                   flag_neg_reg;
-  reg                   flag_neg_next;
-  reg  [         W-1:0] ninv_lo_reg;
-  reg  [         W-1:0] ninv_lo_next;
-  reg  [         W-1:0] ninv_hi_reg;
-  reg  [         W-1:0] ninv_hi_next;
+  wire                  sign;
+  wire                  ge;
+  wire                  borrow;
+  wire                  carry_flag;
+  wire                  eq_acc;
+  wire [         W-1:0] ninv_lo;
+  wire [         W-1:0] ninv_hi;
 
   // Pending array results, one per chain
-  reg  [           1:0] pend_valid_reg;
-  reg  [           1:0] pend_valid_next;
-  reg  [           1:0] pend_nt_reg;
-  reg  [           1:0] pend_nt_next;
-  reg  [        LW-1:0] pend_len_d_reg                                                      [0:1];
-  reg  [        OW-1:0] pend_dst_reg                                                        [0:1];
-  reg  [        LW-1:0] pend_len_d_next                                                     [0:1];
-  reg  [        OW-1:0] pend_dst_next                                                       [0:1];
-  reg  [        LW-1:0] arr_word_reg;
-  reg  [        LW-1:0] arr_word_next;
+  wire [           1:0] pend_valid;
+  wire [      2*LW-1:0] pend_len_d;
+  wire [      2*OW-1:0] pend_dst;
+  wire [        OW-1:0] pend_dst_zero = pend_dst[0+:OW];
+  wire [        OW-1:0] pend_dst_one = pend_dst[OW+:OW];
 
   wire [        DW-1:0] rd_data_b = rd_data[1*DW+:DW];
 
@@ -271,43 +251,44 @@ module lkb_fadd_core (
   wire sign_error_vec;
 
   assign sign_error_vec = vec_step && sign_ext && (len_a_reg != {LW{1'b0}}) &&
-                          (vec_word == len_a_last) && (a_word[W-1] != sign_reg);
+                          (vec_word == len_a_last) && (a_word[W-1] != sign);
 
   // Array stream
   wire          arr_step;
   wire          arr_clash;
-  wire [LW-1:0] arr_word = res_first ? {LW{1'b0}} : arr_word_reg;
-  wire          arr_nt = pend_nt_reg[res_chain];
-
-  assign arr_step  = res_valid && pend_valid_reg[res_chain] && (state_reg == ST_IDLE);
-  assign arr_clash = res_valid && pend_valid_reg[res_chain] && (state_reg != ST_IDLE);
+  wire [LW-1:0] arr_word;
+  wire          arr_nt;
+  wire          arr_count_error;
+  wire          arr_write;
+  wire [LW-1:0] arr_windex;
+  wire          arr_zero;
 
   // Lanes
-  wire         lane_step = vec_step || arr_step;
-  wire         lane_first = vec_mode ? (vec_word == {LW{1'b0}}) : res_first;
-  wire [  1:0] lane_p_sel;
-  wire [  1:0] lane_q_sel;
-  wire         lane_q_inv;
-  wire [  1:0] lane_r_sel;
-  wire         lane_cin;
-  wire [W-1:0] sum_main;
-  wire [  W:0] carries_main;
-  wire         y_top_main;
-  wire         parity_main;
-  wire [W-1:0] sum_check;
-  wire [  W:0] carries_check;
-  wire         y_top_check;
-  wire         parity_check;
-  wire         zero_main;
-  wire         zero_check;
+  wire          lane_step = vec_step || arr_step;
+  wire          lane_first = vec_mode ? (vec_word == {LW{1'b0}}) : res_first;
+  wire [   1:0] lane_p_sel;
+  wire [   1:0] lane_q_sel;
+  wire          lane_q_inv;
+  wire [   1:0] lane_r_sel;
+  wire          lane_cin;
+  wire [ W-1:0] sum_main;
+  wire [   W:0] carries_main;
+  wire          y_top_main;
+  wire          parity_main;
+  wire [ W-1:0] sum_check;
+  wire [   W:0] carries_check;
+  wire          y_top_check;
+  wire          parity_check;
+  wire          zero_main;
+  wire          zero_check;
 
   // Pass setup and lane controls
   lkb_fadd_decode u_decode (
       .opc_reg        (opc_reg),
       .pass_reg       (pass_reg),
-      .sign_reg       (sign_reg),
-      .ge_reg         (ge_reg),
-      .borrow_reg     (borrow_reg),
+      .sign_reg       (sign),
+      .ge_reg         (ge),
+      .borrow_reg     (borrow),
       .len_a_reg      (len_a_reg),
       .len_b_reg      (len_b_reg),
       .len_n_reg      (len_n_reg),
@@ -341,7 +322,7 @@ module lkb_fadd_core (
       .a_valid    (a_in),
       .b_valid    (b_in),
       .n_valid    (n_in),
-      .a_fill     (sign_ext & sign_reg),
+      .a_fill     (sign_ext & sign),
       .a_word     (a_word),
       .pow2_word  (pow2_word),
       .cs_word    (res_word),
@@ -369,7 +350,7 @@ module lkb_fadd_core (
       .a_valid    (a_in),
       .b_valid    (b_in),
       .n_valid    (n_in),
-      .a_fill     (sign_ext & sign_reg),
+      .a_fill     (sign_ext & sign),
       .a_word     (a_word_check),
       .pow2_word  (pow2_word),
       .cs_word    (res_word),
@@ -386,19 +367,11 @@ module lkb_fadd_core (
   );
 
   // Stage values handed to the check stage
-  wire [LW-1:0] arr_expect;
-  wire [LW-1:0] arr_skip = arr_nt ? 8'd2 : 8'd0;
-  wire          arr_count_error;
-  wire          vec_final;
-  wire          stage_write;
+  wire vec_final;
+  wire stage_write;
 
-  assign arr_expect = pend_len_d_reg[res_chain] + arr_skip;
-  assign arr_count_error = res_last ? (arr_word != arr_expect - 1'b1) :
-                                      (arr_word >= arr_expect - 1'b1);
-  assign vec_final = cfg_final_reg && (vec_word == cfg_words_reg - 1'b1);
-  assign stage_write = vec_mode ? (cfg_write_reg && (vec_word < len_d_reg)) :
-                                  (arr_word >= arr_skip) &&
-                                  (arr_word - arr_skip < pend_len_d_reg[res_chain]);
+  assign vec_final   = cfg_final_reg && (vec_word == cfg_words_reg - 1'b1);
+  assign stage_write = vec_mode ? (cfg_write_reg && (vec_word < len_d_reg)) : arr_write;
 
   wire                    guard_error;
   wire [`LKB_DWORD_W-1:0] ninv_main;
@@ -418,8 +391,8 @@ module lkb_fadd_core (
       .extra_error  (vec_mode ? (par_error_vec || sign_error_vec || (a_word != a_word_check)) :
                                 arr_count_error),
       .write_en(stage_write),
-      .windex(vec_mode ? vec_word : arr_word - arr_skip),
-      .zero_check(!vec_mode && (arr_word < arr_skip)),
+      .windex(vec_mode ? vec_word : arr_windex),
+      .zero_check(!vec_mode && arr_zero),
       .final_word(vec_mode ? vec_final : res_last),
       .sum_main(sum_main),
       .sum_check(sum_check),
@@ -434,10 +407,10 @@ module lkb_fadd_core (
       .vec_dst_bank(dst_reg[`LKB_OPND_BANK]),
       .vec_dst_row(row_of(dst_reg)),
       .vec_dst_slot(dst_reg[`LKB_OPND_SLOT]),
-      .pend_len_d({pend_len_d_reg[1], pend_len_d_reg[0]}),
-      .pend_dst_bank({pend_dst_reg[1][`LKB_OPND_BANK], pend_dst_reg[0][`LKB_OPND_BANK]}),
-      .pend_dst_row({row_of(pend_dst_reg[1]), row_of(pend_dst_reg[0])}),
-      .pend_dst_slot({pend_dst_reg[1][`LKB_OPND_SLOT], pend_dst_reg[0][`LKB_OPND_SLOT]}),
+      .pend_len_d(pend_len_d),
+      .pend_dst_bank({pend_dst_one[`LKB_OPND_BANK], pend_dst_zero[`LKB_OPND_BANK]}),
+      .pend_dst_row({row_of(pend_dst_one), row_of(pend_dst_zero)}),
+      .pend_dst_slot({pend_dst_one[`LKB_OPND_SLOT], pend_dst_zero[`LKB_OPND_SLOT]}),
       .ninv_write(state_reg == ST_NWRITE),
       .ninv_value(ninv_main),
       .ninv_error(ninv_error),
@@ -473,7 +446,7 @@ module lkb_fadd_core (
       .clk    (clk),
       .rst_n  (rst_n),
       .load   (ninv_load),
-      .a_value({ninv_hi_reg, ninv_lo_reg}),
+      .a_value({ninv_hi, ninv_lo}),
       .step   (ninv_step),
       .bit_out(ninv_bit_main),
       .x_value(ninv_main)
@@ -483,7 +456,7 @@ module lkb_fadd_core (
       .clk    (clk),
       .rst_n  (rst_n),
       .load   (ninv_load),
-      .a_value({ninv_hi_reg, ninv_lo_reg}),
+      .a_value({ninv_hi, ninv_lo}),
       .step   (ninv_step),
       .bit_out(ninv_bit_check),
       .x_value(ninv_check)
@@ -650,137 +623,77 @@ module lkb_fadd_core (
   end
 
   // Sign, pass results and flags
-  always @(*) begin
-    sign_next = sign_reg;
-    ge_next = ge_reg;
-    borrow_next = borrow_reg;
-    carry_flag_next = carry_flag_reg;
-    eq_acc_next = eq_acc_reg;
-    flag_lt_next = flag_lt_reg;
-    flag_eq_next = flag_eq_reg;
-    flag_neg_next = flag_neg_reg;
-    ninv_lo_next = ninv_lo_reg;
-    ninv_hi_next = ninv_hi_reg;
-    if ((state_reg == ST_SETUP) && !pass_reg) begin
-      sign_next = 1'b0;
-      ninv_lo_next = {W{1'b0}};
-      ninv_hi_next = {W{1'b0}};
-    end
-    if (vec_mode && cfg_peek_reg && rd_valid[1])
-      sign_next = len_a_last[0] ? rd_data_b[DW-1] : rd_data_b[W-1];
-    if (vec_step) begin
-      eq_acc_next = zero_main && (lane_first || eq_acc_reg);
-      // The word's carry out leaves either from the adder or from the top
-      // compressor bit; with two operands at most one of them is set
-      if (vec_word == cfg_flag_word_reg) carry_flag_next = carries_main[W] | y_top_main;
-      if ((opc_reg == OP_NINV) && (vec_word == 8'd0)) ninv_lo_next = a_word;
-      if ((opc_reg == OP_NINV) && (vec_word == 8'd1)) ninv_hi_next = a_word;
-    end
-    if (pass_end) begin
-      case (opc_reg)
-        OP_ADD:   flag_neg_next = carry_flag_reg;
-        OP_SUB:   flag_neg_next = ~carry_flag_reg;
-        OP_CMP: begin
-          flag_lt_next = ~carry_flag_reg;
-          flag_eq_next = eq_acc_reg;
-        end
-        OP_CANON: if (!pass_reg) ge_next = carry_flag_reg;
-        OP_MSUB:  if (!pass_reg) borrow_next = ~carry_flag_reg;
-        default:  ;
-      endcase
-    end
-    if (flush) begin
-      sign_next = 1'b0;
-      ge_next = 1'b0;
-      borrow_next = 1'b0;
-      carry_flag_next = 1'b0;
-      eq_acc_next = 1'b0;
-      flag_lt_next = 1'b0;
-      flag_eq_next = 1'b0;
-      flag_neg_next = 1'b0;
-    end
-  end
+  wire sign_load = vec_mode && cfg_peek_reg && rd_valid[1];
+  wire sign_bit = len_a_last[0] ? rd_data_b[DW-1] : rd_data_b[W-1];
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      sign_reg <= 1'b0;
-      ge_reg <= 1'b0;
-      borrow_reg <= 1'b0;
-      carry_flag_reg <= 1'b0;
-      eq_acc_reg <= 1'b0;
-      flag_lt_reg <= 1'b0;
-      flag_eq_reg <= 1'b0;
-      flag_neg_reg <= 1'b0;
-      ninv_lo_reg <= {W{1'b0}};
-      ninv_hi_reg <= {W{1'b0}};
-    end else begin
-      sign_reg <= sign_next;
-      ge_reg <= ge_next;
-      borrow_reg <= borrow_next;
-      carry_flag_reg <= carry_flag_next;
-      eq_acc_reg <= eq_acc_next;
-      flag_lt_reg <= flag_lt_next;
-      flag_eq_reg <= flag_eq_next;
-      flag_neg_reg <= flag_neg_next;
-      ninv_lo_reg <= ninv_lo_next;
-      ninv_hi_reg <= ninv_hi_next;
-    end
-  end
-
-  assign flag_lt  = flag_lt_reg;
-  assign flag_eq  = flag_eq_reg;
-  assign flag_neg = flag_neg_reg;
+  lkb_fadd_flags u_flags (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .setup_first((state_reg == ST_SETUP) && !pass_reg),
+      .second_pass(pass_reg),
+      .opc        (opc_reg),
+      .pass_end   (pass_end),
+      .sign_load  (sign_load),
+      .sign_bit   (sign_bit),
+      .step       (vec_step),
+      .first      (lane_first),
+      .word       (vec_word),
+      .flag_word  (vec_word == cfg_flag_word_reg),
+      .zero       (zero_main),
+      .carry_out  (carries_main[W]),
+      .y_top      (y_top_main),
+      .a_word     (a_word),
+      .sign       (sign),
+      .ge         (ge),
+      .borrow     (borrow),
+      .carry_flag (carry_flag),
+      .eq_acc     (eq_acc),
+      .flag_lt    (flag_lt),
+      .flag_eq    (flag_eq),
+      .flag_neg   (flag_neg),
+      .ninv_lo    (ninv_lo),
+      .ninv_hi    (ninv_hi),
+      .branch     (vec_branch)
+  );
 
   // Pending array results
-  always @(*) begin
-    pend_valid_next = pend_valid_reg;
-    arr_word_next   = arr_word_reg;
-    if (arr_step) arr_word_next = arr_word + 1'b1;
-    if (done && done_arr) pend_valid_next[done_chain] = 1'b0;
-    if (op_issue && issue_array) pend_valid_next[op_desc[`LKB_OP_CHAIN]] = 1'b1;
-    if (flush) pend_valid_next = 2'b00;
-  end
+  localparam PEND_W = 2 + 2 * LW + 2 * OW + 2 + LW;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pend_valid_reg <= 2'b00;
-      arr_word_reg   <= {LW{1'b0}};
-    end else begin
-      pend_valid_reg <= pend_valid_next;
-      arr_word_reg   <= arr_word_next;
-    end
-  end
+  wire [PEND_W-1:0] pend_now;
+  wire [PEND_W-1:0] pend_next;
 
-  // Descriptor fields of a pending result
-  wire pend_load = op_issue && issue_array && !flush;
-  integer c;
-
-  always @(*) begin
-    for (c = 0; c < 2; c = c + 1) begin
-      pend_nt_next[c]    = pend_nt_reg[c];
-      pend_len_d_next[c] = pend_len_d_reg[c];
-      pend_dst_next[c]   = pend_dst_reg[c];
-      if (pend_load && (op_desc[`LKB_OP_CHAIN] == c[0])) begin
-        pend_nt_next[c]    = (issue_opc == OP_PRODNT);
-        pend_len_d_next[c] = op_desc[`LKB_OP_LEN_D];
-        pend_dst_next[c]   = op_desc[`LKB_OP_DST];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    for (c = 0; c < 2; c = c + 1) begin
-      if (!rst_n) begin
-        pend_nt_reg[c]    <= 1'b0;
-        pend_len_d_reg[c] <= {LW{1'b0}};
-        pend_dst_reg[c]   <= {OW{1'b0}};
-      end else begin
-        pend_nt_reg[c]    <= pend_nt_next[c];
-        pend_len_d_reg[c] <= pend_len_d_next[c];
-        pend_dst_reg[c]   <= pend_dst_next[c];
-      end
-    end
-  end
+  lkb_fadd_pend u_pend (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .issue          (op_issue && issue_array),
+      .issue_chain    (op_desc[`LKB_OP_CHAIN]),
+      .issue_nt       (issue_opc == OP_PRODNT),
+      .issue_len_d    (op_desc[`LKB_OP_LEN_D]),
+      .issue_dst      (op_desc[`LKB_OP_DST]),
+      .vec_idle       (state_reg == ST_IDLE),
+      .res_valid      (res_valid),
+      .res_chain      (res_chain),
+      .res_first      (res_first),
+      .res_last       (res_last),
+      .done           (done),
+      .done_chain     (done_chain),
+      .done_arr       (done_arr),
+      .pend_valid     (pend_valid),
+      .pend_len_d     (pend_len_d),
+      .pend_dst       (pend_dst),
+      .arr_step       (arr_step),
+      .arr_clash      (arr_clash),
+      .arr_word       (arr_word),
+      .arr_nt         (arr_nt),
+      .arr_count_error(arr_count_error),
+      .arr_write      (arr_write),
+      .arr_windex     (arr_windex),
+      .arr_zero       (arr_zero),
+      .ctl_now        (pend_now),
+      .ctl_next       (pend_next)
+  );
 
   // Shared control state under parity, and the flags derived again from the
   // check lane
@@ -816,13 +729,7 @@ module lkb_fadd_core (
     cfg_peek_reg,
     cfg_write_reg,
     cfg_final_reg,
-    pend_nt_reg,
-    pend_len_d_reg[1],
-    pend_len_d_reg[0],
-    pend_dst_reg[1],
-    pend_dst_reg[0],
-    pend_valid_reg,
-    arr_word_reg,
+    pend_now,
     phase_reg
   };
 
@@ -855,13 +762,7 @@ module lkb_fadd_core (
     cfg_peek_next,
     cfg_write_next,
     cfg_final_next,
-    pend_nt_next,
-    pend_len_d_next[1],
-    pend_len_d_next[0],
-    pend_dst_next[1],
-    pend_dst_next[0],
-    pend_valid_next,
-    arr_word_next,
+    pend_next,
     phase_next
   };
 
@@ -881,26 +782,13 @@ module lkb_fadd_core (
       .zero_check(zero_check),
       .carry_check(carries_check[W]),
       .y_top_check(y_top_check),
-      .sign_load(vec_mode && cfg_peek_reg && rd_valid[1]),
-      .sign_bit(len_a_last[0] ? rd_data_b[DW-1] : rd_data_b[W-1]),
-      .flags_main({
-        sign_reg,
-        ge_reg,
-        borrow_reg,
-        carry_flag_reg,
-        eq_acc_reg,
-        flag_lt_reg,
-        flag_eq_reg,
-        flag_neg_reg
-      }),
+      .sign_load(sign_load),
+      .sign_bit(sign_bit),
+      .flags_main({sign, ge, borrow, carry_flag, eq_acc, flag_lt, flag_eq, flag_neg}),
       .error(guard_error)
   );
 
-  // Branch of the writing pass, for the residue prediction
-  assign vec_branch = ((opc_reg == OP_DBL) || (opc_reg == OP_NORM)) ? sign_reg :
-                      (opc_reg == OP_CANON) ? ge_reg : (opc_reg == OP_MSUB) ? borrow_reg : 1'b0;
-
-  assign ready = (state_reg == ST_IDLE) && (pend_valid_reg == 2'b00);
-  assign idle = (state_reg == ST_IDLE) && (pend_valid_reg == 2'b00) && !out_busy;
+  assign ready = (state_reg == ST_IDLE) && (pend_valid == 2'b00);
+  assign idle  = (state_reg == ST_IDLE) && (pend_valid == 2'b00) && !out_busy;
 
 endmodule

@@ -9,10 +9,12 @@ rtl/lkb_elog.v
 rtl/lkb_fadd.v
 rtl/lkb_fadd_core.v
 rtl/lkb_fadd_decode.v
+rtl/lkb_fadd_flags.v
 rtl/lkb_fadd_guard.v
 rtl/lkb_fadd_lane.v
 rtl/lkb_fadd_ninv.v
 rtl/lkb_fadd_out.v
+rtl/lkb_fadd_pend.v
 rtl/lkb_fadd_read.v
 rtl/lkb_fifo.v
 rtl/lkb_fmgr.v

@@ -103,7 +103,9 @@ module lkb_fault_inject (
       return wr_req && (lkb_fault_ctl::bank_filter < 0 ||
                         int'(lkb_tb_top.dut.wr_bank) == lkb_fault_ctl::bank_filter) &&
           lkb_tb_top.dut.wr_side[target.index/`LKB_WORD_W];
-      FI_FADD_DST, FI_FADD_PEND_DST, FI_FADD_WDATA: return wr_req;
+      FI_FADD_DST, FI_FADD_PEND_DST: return wr_req;
+      // The write register of the copy is live a cycle ahead of the held write
+      FI_FADD_WDATA: return lkb_tb_top.dut.u_fadd.main_wr_req;
       FI_FADD_FLAG_EQ: return fadd_done;
       FI_FADD_GE: return lkb_tb_top.dut.u_fadd.u_core_main.pass_reg;
       // S_ISSUE, the prepared operation waiting for its issue
@@ -178,7 +180,7 @@ module lkb_fault_inject (
       FI_FADD_CARRY: return lkb_tb_top.dut.u_fadd.u_core_main.u_lane_main.carry_reg;
       FI_FADD_A_ROW: return lkb_tb_top.dut.u_fadd.u_core_main.u_read.a_row_reg[b];
       FI_FADD_DST: return lkb_tb_top.dut.u_fadd.u_core_main.dst_reg[b];
-      FI_FADD_PEND_DST: return lkb_tb_top.dut.u_fadd.u_core_main.pend_dst_reg[target.pe][b];
+      FI_FADD_PEND_DST: return lkb_tb_top.dut.u_fadd.u_core_main.u_pend.pend_dst_reg[target.pe][b];
       FI_SEQ_EA: return lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b];
       FI_SEQ_TAB: return lkb_tb_top.dut.u_seq.u_step.tab_reg[b];
       FI_SEQ_FRAME: begin
@@ -213,9 +215,9 @@ module lkb_fault_inject (
       FI_TAG_CODE: return lkb_tb_top.dut.u_resid.u_tags.code_reg[b];
       FI_TAG_VALID: return lkb_tb_top.dut.u_resid.u_tags.valid_reg[b];
       FI_FADD_WDATA: return lkb_tb_top.dut.u_fadd.u_core_main.u_out.wr_data_reg[b];
-      FI_FADD_FLAG_EQ: return lkb_tb_top.dut.u_fadd.u_core_main.flag_eq_reg;
+      FI_FADD_FLAG_EQ: return lkb_tb_top.dut.u_fadd.u_core_main.u_flags.flag_eq_reg;
       FI_FADD_OPC: return lkb_tb_top.dut.u_fadd.u_core_main.opc_reg[b];
-      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.u_core_main.ge_reg;
+      FI_FADD_GE: return lkb_tb_top.dut.u_fadd.u_core_main.u_flags.ge_reg;
       FI_FADD_PHASE: return lkb_tb_top.dut.u_fadd.u_core_main.phase_reg;
       FI_PE_FIX_PREV: begin
         case (target.pe)
@@ -278,7 +280,7 @@ module lkb_fault_inject (
       FI_FADD_CARRY: lkb_tb_top.dut.u_fadd.u_core_main.u_lane_main.carry_reg <= value;
       FI_FADD_A_ROW: lkb_tb_top.dut.u_fadd.u_core_main.u_read.a_row_reg[b] <= value;
       FI_FADD_DST: lkb_tb_top.dut.u_fadd.u_core_main.dst_reg[b] <= value;
-      FI_FADD_PEND_DST: lkb_tb_top.dut.u_fadd.u_core_main.pend_dst_reg[target.pe][b] <= value;
+      FI_FADD_PEND_DST: lkb_tb_top.dut.u_fadd.u_core_main.u_pend.pend_dst_reg[target.pe][b] <= value;
       FI_SEQ_EA: lkb_tb_top.dut.u_seq.u_step.u_win_a.row_reg[target.pe][b] <= value;
       FI_SEQ_TAB: lkb_tb_top.dut.u_seq.u_step.tab_reg[b] <= value;
       FI_SEQ_FRAME: begin
@@ -313,9 +315,9 @@ module lkb_fault_inject (
       FI_TAG_CODE: lkb_tb_top.dut.u_resid.u_tags.code_reg[b] <= value;
       FI_TAG_VALID: lkb_tb_top.dut.u_resid.u_tags.valid_reg[b] <= value;
       FI_FADD_WDATA: lkb_tb_top.dut.u_fadd.u_core_main.u_out.wr_data_reg[b] <= value;
-      FI_FADD_FLAG_EQ: lkb_tb_top.dut.u_fadd.u_core_main.flag_eq_reg <= value;
+      FI_FADD_FLAG_EQ: lkb_tb_top.dut.u_fadd.u_core_main.u_flags.flag_eq_reg <= value;
       FI_FADD_OPC: lkb_tb_top.dut.u_fadd.u_core_main.opc_reg[b] <= value;
-      FI_FADD_GE: lkb_tb_top.dut.u_fadd.u_core_main.ge_reg <= value;
+      FI_FADD_GE: lkb_tb_top.dut.u_fadd.u_core_main.u_flags.ge_reg <= value;
       FI_FADD_PHASE: lkb_tb_top.dut.u_fadd.u_core_main.phase_reg <= value;
       FI_PE_FIX_PREV: poke_fix_prev(target, value);
       FI_FEED_B: lkb_tb_top.dut.u_mmarray.feed_b_reg[b] <= value;

@@ -161,6 +161,9 @@ class lkb_traced_op;
   endfunction
 endclass
 
+// Its checker switch is used by fadd_ctl
+typedef class lkb_retry_ctl;
+
 class lkb_fault_tests extends lkb_tests;
   lkb_traced_op ops[$];
 
@@ -1265,8 +1268,14 @@ class lkb_fault_tests extends lkb_tests;
              "opcode bit 1 in a setup DBL");
     vec_case(exp_job(modulus, 2), target(FI_FADD_GE, 0, 0), last_opcode(`LKB_OP_CANON), 0,
              "compare result between the CANON passes");
+    // The main copy then reads on the other phase, which its own phase
+    // assertions flag, so the checkers are off from the flip until the end
+    lkb_retry_ctl::checkers_off_at_flip = 1;
     vec_case(exp_job(modulus, 3), target(FI_FADD_PHASE, 0, 0), nth_opcode_after(0, `LKB_OP_DBL, 2),
              6, "phase bit of the main copy in a setup DBL");
+    lkb_retry_ctl::checkers_off_at_flip = 0;
+    lkb_retry_ctl::checkers_on_request = 1;
+    while (lkb_retry_ctl::checkers_on_request) @(env.ctl.cb);
   endtask
 
   // An MM issued with len_b out of range raises ARR_CTL

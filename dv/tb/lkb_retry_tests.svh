@@ -1056,26 +1056,35 @@ class lkb_retry_tests extends lkb_perf_tests;
                       ));
   endtask
 
-  // A flip of the bank select of lkb_fadd's destination while a doubling of
-  // the setup writes, which the soak found. The doubling then writes the bank
-  // of its own source. Every ending must be the model's result, or an abort
-  // status with nothing released, and the outcomes are counted.
-  task dst_case(lkb_job faulted, int point, int delay, string what, ref int outcomes[4]);
-    bit [7:0] allowed[$] = '{`LKB_STAT_FAULT, `LKB_STAT_VERIFY};
+  // 7. Destination bank flips. The bank select of lkb_fadd's destination is
+  // flipped in the copy that drives the outputs while a doubling of the setup
+  // writes, so the doubling would write the bank of its own source. The write
+  // is held until the copies' compare has passed, so the flip must cost one
+  // retry that names lkb_fadd, and every job must end with the model's result.
+  task dst_recover_case(lkb_job faulted, int point, int delay, string what);
+    bit [63:0] entries[$];
+    bit [ 7:0] allowed[$];
+    int        fadd_retries = 0;
     if (!found(point, what)) return;
     arm_flip(target(FI_FADD_DST, 0, 18), point, delay);
     lkb_retry_ctl::checkers_off_at_flip = 1;
     run_faulted(faulted, allowed, what);
     expect_fired(what);
     disarm();
-    if (faulted.status != `LKB_STAT_OK) expect_closed(faulted, what);
-    if (faulted.status == `LKB_STAT_VERIFY) show_job_log(what, faulted);
-    case (faulted.status)
-      `LKB_STAT_OK: outcomes[0]++;
-      `LKB_STAT_FAULT: outcomes[1]++;
-      `LKB_STAT_VERIFY: outcomes[2]++;
-      default: outcomes[3]++;
-    endcase
+    read_job_log(faulted, entries);
+    foreach (entries[i]) begin
+      if (entries[i][`LKB_ELOG_ACT] == `LKB_ACT_RETRY &&
+          entries[i][`LKB_ELOG_SRC] == `LKB_ASRC_FADD)
+        fadd_retries++;
+    end
+    lkb_report::check(faulted.status == `LKB_STAT_OK, $sformatf(
+                      "%s: ended with status 0x%02x, not recovered", what, faulted.status));
+    lkb_report::check(fadd_retries != 0, {
+                      what, ": no retry on an lkb_fadd alarm in the error log"});
+    if (faulted.status != `LKB_STAT_OK) begin
+      expect_closed(faulted, what);
+      show_job_log(what, faulted);
+    end
     env.reset();
     checkers_on();
     lkb_retry_ctl::checkers_off_at_flip = 0;
@@ -1083,16 +1092,13 @@ class lkb_retry_tests extends lkb_perf_tests;
     env.write_reg(`LKB_REG_ABORT_THRESH, 255);
   endtask
 
+  // Four doublings of the q context in RSA_CRT (chain 1), four flip points each
   task test_dst_bank();
-    lkb_key modulus = modulus_key(96, 64);
     lkb_key signer = key("0095_a");
     int doublings[$];
-    int outcomes[4] = '{0, 0, 0, 0};
     env.start();
     learn_zero_code();
     env.probe_percent = 0;
-
-    // The doublings of the q context in RSA_CRT (chain 1)
     env.load_key(signer, 1);
     run_clean(crt_job(signer, 1, 0, signer.m));
     foreach (ops[i]) if (ops[i].opcode == `LKB_OP_DBL && ops[i].chain) doublings.push_back(i);
@@ -1100,31 +1106,40 @@ class lkb_retry_tests extends lkb_perf_tests;
       if (k != 2 && k != 22 && k != doublings.size() / 2 && k != doublings.size() - 1) continue;
       for (int delay = 6; delay <= 12; delay += 2) begin
         env.load_key(signer, 1);
-        dst_case(crt_job(signer, 1, 1 + k % 3, rand_below(signer.n)), doublings[k], delay,
-                 $sformatf(
-                 "RSA_CRT, q doubling %0d (issue %0d), flip %0d cycles after its issue",
-                 k,
-                 doublings[k],
-                 delay
-                 ), outcomes);
+        dst_recover_case(crt_job(signer, 1, 1 + k % 3, rand_below(signer.n)), doublings[k], delay,
+                         $sformatf(
+                         "RSA_CRT, q doubling %0d (issue %0d), flip %0d cycles after its issue",
+                         k,
+                         doublings[k],
+                         delay
+                         ));
       end
     end
+  endtask
 
-    // MODEXP has no verification
+  // MODEXP has no verification behind it, so a bank flip that reached memory
+  // could only end in FAULT. Five doublings, four flip points each.
+  task test_dst_bank_exp();
+    lkb_key modulus = modulus_key(96, 64);
+    env.start();
+    learn_zero_code();
+    env.probe_percent = 0;
     env.load_key(modulus, 0);
     run_clean(exp_job(modulus, 0));
     for (int n = 2; n < 40; n += 9) begin
-      env.load_key(modulus, 0);
-      dst_case(exp_job(modulus, 1 + n % 3), nth_opcode_after(0, `LKB_OP_DBL, n), 10, $sformatf(
-               "MODEXP, doubling %0d, flip 10 cycles after its issue", n), outcomes);
+      for (int delay = 6; delay <= 12; delay += 2) begin
+        env.load_key(modulus, 0);
+        dst_recover_case(exp_job(modulus, 1 + n % 3), nth_opcode_after(0, `LKB_OP_DBL, n), delay,
+                         $sformatf(
+                         "MODEXP, doubling %0d, flip %0d cycles after its issue", n, delay));
+      end
     end
-    $display("destination bank flips: %0d OK, %0d FAULT, %0d VERIFY, %0d other", outcomes[0],
-             outcomes[1], outcomes[2], outcomes[3]);
   endtask
 
   task run(string name);
     case (name)
       "retry_dst_bank": test_dst_bank();
+      "retry_dst_bank_exp": test_dst_bank_exp();
       "retry_rollback": test_rollback_pending();
       "retry_two_chains": test_two_chains();
       "retry_other_pe": test_retry_again("other PE");

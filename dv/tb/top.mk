@@ -23,7 +23,7 @@ TOP_FAULT_TESTS := transient_precompute transient_exponent transient_verify tran
   seq_issue seq_state chain_retry chain_sources
 TOP_RETRY_TESTS := retry_rollback retry_two_chains retry_other_pe retry_same_pe retry_third \
   retry_permanent retry_permanent_start retry_last_mm retry_soak_a retry_soak_b retry_soak_c \
-  retry_soak_pe retry_dst_bank
+  retry_soak_pe retry_dst_bank retry_dst_bank_exp
 
 # Cycle watchdogs; a test still running at its limit fails
 TOP_WATCHDOG_reduced := 4000000

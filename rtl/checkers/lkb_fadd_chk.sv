@@ -154,5 +154,5 @@ bind lkb_fadd_core lkb_fadd_chk u_fadd_chk (
     .alarm      (alarm),
     .phase      (phase_reg),
     .state      (state_reg),
-    .pend_valid (pend_valid_reg)
+    .pend_valid (u_pend.pend_valid_reg)
 );

@@ -12,6 +12,7 @@ DP_CHECKERS = $(wildcard \
 	$(RTL_DIR)/checkers/lkb_mmarray_chk.sv \
 	$(RTL_DIR)/checkers/lkb_mmsched_chk.sv \
 	$(RTL_DIR)/checkers/lkb_fadd_chk.sv \
+	$(RTL_DIR)/checkers/lkb_fadd_hold_chk.sv \
 	$(RTL_DIR)/checkers/lkb_resid_chk.sv)
 
 DP_TB := \

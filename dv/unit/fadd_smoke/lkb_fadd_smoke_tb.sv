@@ -347,6 +347,18 @@ module lkb_fadd_smoke_tb;
     end
   end
 
+  // Watch for the flipped row of a copy fault at the write port
+  logic [63:0] copy_flipped;
+  logic [`LKB_ROW_W-1:0] copy_flip_row;
+  logic [`LKB_BANK_W-1:0] copy_flip_bank;
+  bit copy_flip_watch = 0;
+  int copy_flip_hits = 0;
+  always @(posedge clk) begin
+    if (rst_n && copy_flip_watch && wr_req && wr_row == copy_flip_row && wr_bank == copy_flip_bank &&
+        wr_data == copy_flipped)
+      copy_flip_hits <= copy_flip_hits + 1;
+  end
+
   // Write stream sideband: first and last rows of every write stream
   int write_rows = 0;
   int write_firsts = 0;
@@ -678,14 +690,20 @@ module lkb_fadd_smoke_tb;
     sb.check("N loaded with its tag", last_end_ok);
   endtask
 
-  // A vector operation with lkb_resid checking it. With fault set, one bit of
-  // the write register is flipped on the last row, after both lanes agreed, so
-  // only the residue prediction can see it.
+  // A vector operation with lkb_resid checking it. Fault 1 flips one bit of
+  // the held write on the last row, after the copies' compare passed, so only
+  // the residue prediction can see it. Fault 2 flips the same bit in the write
+  // register of the driving copy, so the compare must stop that row before it
+  // reaches the port.
+  localparam int FAULT_HOLD = 1;
+  localparam int FAULT_COPY = 2;
+
   task automatic checked_vector(string name, int opc, big_t a, big_t b, big_t n, int len_a,
-                                int len_b, int len_n, int len_d, int k, int ctx, bit fault);
+                                int len_b, int len_n, int len_d, int k, int ctx, int fault);
     big_t exp_d, got_d;
     bit exp_lt, exp_eq, exp_neg;
     int fadd_before, resid_before, ends_before, ok_before;
+    int hits_before = 0;
     if (len_n > 0) load_n(n, len_n, ctx);
     put(0, 64, a, len_a);
     put(1, 128, b, len_b);
@@ -713,17 +731,41 @@ module lkb_fadd_smoke_tb;
           operand(
               BANK_W2, 32, 9)
           ));
-    if (fault) begin
+    // The held write then differs from what the copies emitted, which the
+    // hold checker flags, so it is off for that cycle
+    if (fault == FAULT_HOLD) begin
       logic [63:0] flipped;
       while (!(wr_req && wr_side[`LKB_SIDE_LAST])) @(negedge clk);
-      flipped = dut.u_core_main.u_out.wr_data_reg ^ 64'h0000_0000_0000_0010;
-      force dut.u_core_main.u_out.wr_data_reg = flipped;
+      $assertoff(0, dut.u_fadd_hold_chk);
+      flipped = dut.hold_data_reg ^ 64'h0000_0000_0000_0010;
+      force dut.hold_data_reg = flipped;
+      @(negedge clk);
+      release dut.hold_data_reg;
+      @(negedge clk);
+      $asserton(0, dut.u_fadd_hold_chk);
+    end
+    if (fault == FAULT_COPY) begin
+      while (!(dut.main_wr_req && dut.main_wr_side[`LKB_SIDE_LAST])) @(negedge clk);
+      copy_flipped = dut.u_core_main.u_out.wr_data_reg ^ 64'h0000_0000_0000_0010;
+      copy_flip_row = dut.main_wr_row;
+      copy_flip_bank = dut.main_wr_bank;
+      hits_before = copy_flip_hits;
+      copy_flip_watch = 1;
+      force dut.u_core_main.u_out.wr_data_reg = copy_flipped;
       @(negedge clk);
       release dut.u_core_main.u_out.wr_data_reg;
     end
     wait_end();
+    copy_flip_watch = 0;
     got_d = get(BANK_W2, 32, len_d);
-    if (fault) begin
+    if (fault == FAULT_COPY) begin
+      sb.check({name, ": the copy compare raises FADD"},
+               alarms > fadd_before && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD, $sformatf(
+               "%0d alarms, last %0h", alarms - fadd_before, last_alarm));
+      sb.check({name, ": the flipped row never reaches the write port"},
+               copy_flip_hits == hits_before);
+      flush_and_wait();
+    end else if (fault == FAULT_HOLD) begin
       sb.check({name, ": flipped write raises RES_MUL by op_end"},
                resid_alarms > resid_before &&
                last_resid_alarm[`LKB_AL_SRC] == `LKB_ASRC_RES_MUL &&
@@ -731,9 +773,6 @@ module lkb_fadd_smoke_tb;
                resid_alarm_end == ends_before + 1, $sformatf(
                "%0d alarms, last %0h", resid_alarms - resid_before, last_resid_alarm));
       sb.check({name, ": flipped write not committed"}, !last_end_ok && ends_ok == ok_before);
-      sb.check({name, ": the copy compare raises FADD"},
-               alarms > fadd_before && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD, $sformatf(
-               "%0d alarms, last %0h", alarms - fadd_before, last_alarm));
       flush_and_wait();
     end else begin
       sb.check({name, ": result"}, got_d == exp_d);
@@ -744,7 +783,7 @@ module lkb_fadd_smoke_tb;
     end
   endtask
 
-  task automatic checked_all(bit fault);
+  task automatic checked_all(int fault);
     big_t a, b, n, a_neg;
     n = random_big(4) | 1;
     n[127] = 1'b1;
@@ -810,13 +849,13 @@ module lkb_fadd_smoke_tb;
       10: dut.u_core_main.dst_reg[7] = ~dut.u_core_main.dst_reg[7];
       11: dut.u_core_main.src_b_reg[19] = ~dut.u_core_main.src_b_reg[19];
       12: dut.u_core_main.chain_reg = ~dut.u_core_main.chain_reg;
-      13: dut.u_core_main.pend_valid_reg[1] = ~dut.u_core_main.pend_valid_reg[1];
+      13: dut.u_core_main.u_pend.pend_valid_reg[1] = ~dut.u_core_main.u_pend.pend_valid_reg[1];
       14: dut.u_core_main.ctx_reg[0] = ~dut.u_core_main.ctx_reg[0];
       15: dut.u_core_main.cfg_flag_word_reg[0] = ~dut.u_core_main.cfg_flag_word_reg[0];
-      16: dut.u_core_main.flag_lt_reg = ~dut.u_core_main.flag_lt_reg;
-      17: dut.u_core_main.flag_eq_reg = ~dut.u_core_main.flag_eq_reg;
-      18: dut.u_core_main.carry_flag_reg = ~dut.u_core_main.carry_flag_reg;
-      default: dut.u_core_main.sign_reg = ~dut.u_core_main.sign_reg;
+      16: dut.u_core_main.u_flags.flag_lt_reg = ~dut.u_core_main.u_flags.flag_lt_reg;
+      17: dut.u_core_main.u_flags.flag_eq_reg = ~dut.u_core_main.u_flags.flag_eq_reg;
+      18: dut.u_core_main.u_flags.carry_flag_reg = ~dut.u_core_main.u_flags.carry_flag_reg;
+      default: dut.u_core_main.u_flags.sign_reg = ~dut.u_core_main.u_flags.sign_reg;
     endcase
     wait_cycles(4);
     sb.check({"flip of ", name, " raises FADD"},
@@ -996,7 +1035,8 @@ module lkb_fadd_smoke_tb;
     // Residue prediction with lkb_resid: every vector opcode clean, then with
     // its result flipped after the lanes
     checked_all(0);
-    checked_all(1);
+    checked_all(FAULT_HOLD);
+    checked_all(FAULT_COPY);
     checked_all(0);
 
     // Shared control registers and flags
@@ -1045,7 +1085,7 @@ module lkb_fadd_smoke_tb;
       2: force dut.u_core_main.u_out.wr_side_reg[`LKB_SIDE_LAST] = 1'b0;
       3: force dut.u_core_main.u_decode.lane_q_inv = 1'b1;
       4: force dut.u_core_check.u_out.wr_data_reg[7] = 1'b1;
-      default: force dut.u_core_main.ninv_lo_reg[2] = 1'b1;
+      default: force dut.u_core_main.u_flags.ninv_lo_reg[2] = 1'b1;
     endcase
     if (which == 5) run_ninv_faulty();
     else run_vector_faulty();
@@ -1055,7 +1095,7 @@ module lkb_fadd_smoke_tb;
       2: release dut.u_core_main.u_out.wr_side_reg[`LKB_SIDE_LAST];
       3: release dut.u_core_main.u_decode.lane_q_inv;
       4: release dut.u_core_check.u_out.wr_data_reg[7];
-      default: release dut.u_core_main.ninv_lo_reg[2];
+      default: release dut.u_core_main.u_flags.ninv_lo_reg[2];
     endcase
     sb.check({"stuck ", name, " raises FADD"},
              alarms > alarms_prior && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD, $sformatf(

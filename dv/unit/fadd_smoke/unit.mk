@@ -6,12 +6,13 @@ FADD_SMOKE_DIR := dv/unit/fadd_smoke
 FADD_SMOKE_BUILD := $(BUILD)/fadd_smoke
 FADD_SMOKE_SEEDS ?= 1 2
 FADD_SMOKE_SRC := $(RTL_DIR)/lkb_fadd.v $(RTL_DIR)/lkb_fadd_core.v $(RTL_DIR)/lkb_fadd_decode.v $(RTL_DIR)/lkb_fadd_out.v \
-	$(RTL_DIR)/lkb_fadd_read.v $(RTL_DIR)/lkb_fadd_lane.v \
+	$(RTL_DIR)/lkb_fadd_read.v $(RTL_DIR)/lkb_fadd_lane.v $(RTL_DIR)/lkb_fadd_flags.v $(RTL_DIR)/lkb_fadd_pend.v \
 	$(RTL_DIR)/lkb_fadd_ninv.v $(RTL_DIR)/lkb_fadd_guard.v $(RTL_DIR)/lkb_res_add.v \
 	$(RTL_DIR)/lkb_resid.v $(RTL_DIR)/lkb_res_check.v $(RTL_DIR)/lkb_res_secded_enc.v \
 	$(RTL_DIR)/lkb_res_secded_dec.v $(RTL_DIR)/lkb_res_stream.v $(RTL_DIR)/lkb_res_tags.v \
 	$(RTL_DIR)/lkb_res_vec.v $(RTL_DIR)/checkers/lkb_resid_chk.sv \
-	$(RTL_DIR)/checkers/lkb_fadd_chk.sv $(FADD_SMOKE_DIR)/lkb_fadd_smoke_tb.sv
+	$(RTL_DIR)/checkers/lkb_fadd_chk.sv $(RTL_DIR)/checkers/lkb_fadd_hold_chk.sv \
+	$(FADD_SMOKE_DIR)/lkb_fadd_smoke_tb.sv
 
 .PHONY: test-fadd-smoke
 
