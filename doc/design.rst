@@ -256,11 +256,11 @@ Operands are read with their own lengths and zero-extended inside the
 operation. Every operation takes a fixed number of cycles for its lengths,
 whatever the values. lkb_fadd's vector operations run at one word per cycle.
 DBL is one pass of ``len_n + 1`` words, and with the read latency, the phase
-alignment and the last write it takes ``len_n + 11`` cycles from issue to
-``done``. Operations that need the sign of a whole subtraction before writing
-(CANON, MSUB) make two passes. An array operation is never issued while a
-vector operation runs, and the result streams of the two chains never
-interleave.
+alignment, the last write and the cycle for which lkb_fadd holds it, it takes
+``len_n + 12`` cycles from issue to ``done``. Operations that need the sign of
+a whole subtraction before writing (CANON, MSUB) make two passes. An array
+operation is never issued while a vector operation runs, and the result
+streams of the two chains never interleave.
 
 End, commit and retry
 ~~~~~~~~~~~~~~~~~~~~~
@@ -769,9 +769,10 @@ lanes of one copy share it: the control registers and the logic that computes
 their next values, the lane selects, the read requests, the N' operand
 registers, the flags, ``vec_branch``, ``vec_high`` and the write path after the
 lane compare (check stage, row packer and write register). It reads the
-output ports themselves, so a stuck output flop is seen too. The second copy
-doubles the unit: ``make synth-fadd`` gives 12,306 cells for each copy and 427
-for the compare and the phase vote.
+copies' output ports themselves, so a stuck output flop of a copy is seen too.
+The second copy doubles the unit: ``make synth-fadd`` gives 12,232 cells for
+each copy and 729 for the compare, the phase vote and the held write described
+below.
 
 =====================================================  ==========================================
 Compared output                                        When
@@ -784,11 +785,63 @@ flags, ``vec_branch``, ``vec_high``, ``ready``,
 =====================================================  ==========================================
 
 Addresses and data hold their last values between requests, which is why they
-are compared only with a request. The compare is registered, so its alarm comes
-a cycle after the output that differs. That is still ahead of the commit of
-the operation that uses it. In the trace of ``make detect-fadd``, lkb_fmgr
-decides every commit two cycles after ``done`` and at least three after the
-operation's last write, and reads end earlier still.
+are compared only with a request. The compare is registered, so its verdict on
+a cycle's outputs is known one cycle later. A write must not reach a bank
+before that, so lkb_fadd holds the main copy's write, and ``done`` with it, for
+one cycle:
+
+=====  =============================================  =================================
+Cycle  Copies                                         lkb_fadd port
+=====  =============================================  =================================
+t      Both copies emit write k, the compare reads
+       it
+t+1    Copies emit write k+1                          Write k goes out if the compare
+                                                      of cycle t passed and the held
+                                                      addresses agree, else it is
+                                                      dropped and FADD is raised
+t+2    Last write emitted at t+1, copies pulse        Write k+1
+       ``done``
+t+3                                                   ``done``
+=====  =============================================  =================================
+
+The compare that gates a write covers its request, bank, row, side and data.
+The address half of the check copy's write is held as well, next to the main
+copy's, and the two are compared again at the port. A flip in the hold
+register's request, bank, row or side therefore also stops the write, and
+FADD follows a cycle later. A flip of the held data is not seen inside
+lkb_fadd. lkb_resid's write-path residue sees it at ``op_end``, as it sees any
+word that is corrupted at the port. A dropped write is never made up. Its
+operation is not committed, because the compare alarm reaches lkb_fmgr four
+cycles before the commit, and the retry writes every row of the destination
+again.
+Note that a dropped row of zero residue is invisible to lkb_resid, so the
+compare alarm, not the residue, is what stops such an operation.
+
+Because ``done`` is held with the writes, it still follows the last write at
+the port by one cycle. lkb_resid's write-stream residue and the residue of the
+rows that lkb_opmem encoded therefore line up with the end check exactly as
+before. Every operation that lkb_fadd ends takes one cycle more from issue to
+``done``, and so does every multiplication, whose result stream ends in
+lkb_fadd. The write takes its bank a cycle later than before, while the
+operation is still in flight. The placement rules name banks per operation,
+not per cycle, so the shift adds no clash, and the bank-budget assertion of
+lkb_opmem checks this in every top-level test. A later operation that reads
+the destination is issued only after the commit, which comes after ``done``,
+so read-after-write order is unchanged. The 2,048-bit multiplication takes 229
+cycles from issue to commit, one more than before, and the RSA-2048 CRT
+signature 324,742 cycles, 683 more (``make test-top``, ``mul_target`` and
+``rsa2048``).
+
+lkb_resid pulses ``op_end`` two cycles after ``done`` and lkb_fmgr commits one
+cycle after ``op_end``. The compare of an operation's last write is registered
+at t+2 in the table above and the commit comes at t+6 at the earliest. Two
+bound checkers watch this. ``lkb_fadd_hold_chk`` asserts that every write at
+the port was emitted alike by both copies in the cycle before, leaves exactly
+as they emitted it, and does not follow a flush, and that ``done`` is the
+copies' ``done`` of the cycle before. ``lkb_fadd_commit_chk`` asserts that no
+``op_commit`` comes within two cycles of a write of its chain by either copy,
+which is the least margin at which lkb_fmgr has the compare alarm in hand
+when it decides the commit.
 
 The alarm of the compare is a ``FADD`` record with the chain and slot of the
 check copy's write, or of its A read, or else its ``done_chain``, and word 0.
@@ -830,8 +883,11 @@ checks.
 The rest of a copy is split into plain submodules that synthesis may flatten.
 ``lkb_fadd_read`` issues the row reads of a pass and holds the operand rows
 with their parity, ``lkb_fadd_decode`` turns the opcode and the results of a
-first pass into the setup of the next pass and the lane controls, and
-``lkb_fadd_out`` checks, packs and writes the result words and raises the alarm.
+first pass into the setup of the next pass and the lane controls,
+``lkb_fadd_flags`` keeps the sign, the results of a first pass and the flags,
+``lkb_fadd_pend`` keeps the pending array result of each chain and counts the
+words of the result stream, and ``lkb_fadd_out`` checks, packs and writes the
+result words and raises the alarm.
 
 Residues (lkb_resid)
 --------------------

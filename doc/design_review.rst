@@ -516,22 +516,23 @@ looked for results that leave the unit before the compare has seen them.
      - Covered by
    * - L1
      - A fault corrupts the last word of an operation. The compare alarm
-       comes a cycle after the write, and lkb_fmgr decides the commit at
-       least two cycles after ``done`` and three after the last write, so the
-       operation is retried before its result is consumed.
+       comes a cycle after the copies emit the write, and lkb_fmgr decides the
+       commit four cycles later, so the operation is retried before its
+       result is consumed.
      - None
-     - None needed. No assertion checks the margin (known issue).
-     - ``make detect-fadd``; ``test-fadd-smoke`` (stuck bits in one copy)
+     - None needed. The margin is asserted at every commit (H3).
+     - ``make detect-fadd``; ``test-fadd-smoke`` (stuck bits in one copy);
+       ``lkb_fadd_commit_chk`` in every top-level test
    * - L2
      - A flip of the destination bank or row in the main copy sends a write
        to another slot before the compare alarm. The retry writes the right
        slot again but not the one that was overwritten, and no tag check saw
        the damage before the verification, which ended the job in VERIFY.
      - High
-     - Not fixed yet. The write must wait for the compare, or the slot it
-       overwrote must be retried as well (known issue).
-     - ``test-top-retry`` ``retry_dst_bank`` (4 of 16 fault points end in
-       VERIFY, none releases a wrong value)
+     - Fixed: every write is held a cycle and goes out only once the compare
+       has passed (H1).
+     - ``test-top-retry`` ``retry_dst_bank`` (16 fault points in RSA_CRT)
+       and ``retry_dst_bank_exp`` (20 in MODEXP), all recovered
    * - L3
      - A flip of the phase bit in one copy leaves the copies reading on
        different phases. The compare raises FADD, and at the flush a vote of
@@ -548,3 +549,67 @@ looked for results that leave the unit before the compare has seen them.
      - Low
      - None: the checks outside the unit cover these nets.
      - By reasoning
+
+Review of the held write of lkb_fadd
+------------------------------------
+
+Every write of lkb_fadd, and ``done`` with it, now leaves a cycle later, once
+the registered compare of the two copies has passed. The review looked at
+what the extra cycle moves and at the register that now sits after the
+compare.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - No.
+     - Case and outcome
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - H1
+     - A flip of the destination bank of the main copy during a setup
+       doubling. Before the change the write reached the doubling's own
+       source bank a cycle ahead of the compare alarm, and the job ended in
+       VERIFY (RSA_CRT) or FAULT (MODEXP). A MONTMUL or MODEXP job has no
+       verification to stop such a value.
+     - High
+     - The write is held until the compare of both copies' writes has
+       passed, and is dropped otherwise. The retry writes the destination
+       again.
+     - ``test-top-retry`` ``retry_dst_bank`` and ``retry_dst_bank_exp``;
+       ``lkb_fadd_hold_chk`` in every test that has lkb_fadd
+   * - H2
+     - A flip in the hold register itself comes after the compare. A wrong
+       request, bank, row or side would send the write astray unseen.
+     - Medium
+     - The check copy's held address is compared with the held write at the
+       port, which stops the write and raises FADD a cycle later. Held data
+       is left to lkb_resid's write-path residue (known issue).
+     - ``test-fadd-smoke`` (flip of the held data caught by RES_MUL)
+   * - H3
+     - The extra cycle could let a commit overtake the compare of its last
+       write, or shift the write past lkb_resid's end check.
+     - Medium
+     - ``done`` is held with the writes, so ``op_end`` and the residue of the
+       written rows keep their distance to the last write. The commit comes
+       four cycles after that compare, and an assertion requires at least
+       two.
+     - ``lkb_fadd_commit_chk``, ``lkb_fadd_hold_chk``; ``test-resid-smoke``,
+       ``test-datapath-reduced``, ``test-top``
+   * - H4
+     - A dropped write whose row has zero residue leaves lkb_resid's end
+       check passing.
+     - Low
+     - None needed. The compare alarm that dropped it reaches lkb_fmgr
+       before the commit, so the operation is retried either way.
+     - ``test-fadd-smoke`` (flip in one copy's write register: FADD, and the
+       row never reaches the port)
+   * - H5
+     - The write takes its bank a cycle later and could meet another stream
+       or a later read of the same slot.
+     - Low
+     - None needed. The placement rules hold per operation and bank, and a
+       reader of the result is issued only after the commit.
+     - Bank-budget assertion of lkb_opmem in every top-level test;
+       ``test-top``, ``test-top-fault``, ``test-top-retry``

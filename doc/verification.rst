@@ -100,8 +100,9 @@ Target                         Contents
                                second and third failures in the retry, permanent
                                PE faults with both chains in flight, failures in
                                the last multiplication of a chain and in the
-                               verification, destination bank flips in setup, and
-                               140 soak runs with one random flip or stuck bit
+                               verification, destination bank flips in setup
+                               doublings of RSA_CRT and MODEXP that must recover,
+                               and 140 soak runs with one random flip or stuck bit
                                each on fixed seeds, every run ending correct or
                                in FAULT or VERIFY with nothing released.
 ``campaign-recovery-sample``   The recovery campaign's CI sample: 40 flips, 10 per
@@ -130,11 +131,11 @@ Measured results
 =========================================  ===============  ==========  ====================
 Figure                                     Measured         Limit       Make target
 =========================================  ===============  ==========  ====================
-2,048-bit multiplication, issue to commit  228 cycles       260         ``test-top``
-1,024-bit multiplication                   126 cycles                   ``test-top``
-4,096-bit multiplication                   682 cycles                   ``test-top``
+2,048-bit multiplication, issue to commit  229 cycles       260         ``test-top``
+1,024-bit multiplication                   127 cycles                   ``test-top``
+4,096-bit multiplication                   683 cycles                   ``test-top``
 2,048-bit multiplication, one PE retired   234 cycles       520         ``test-top-perf``
-RSA-2048 CRT signature, verified,          324,059 cycles   360,000     ``test-top``
+RSA-2048 CRT signature, verified,          324,742 cycles   360,000     ``test-top``
 dp and dq blinded by 64 bits
 RSA-4096 CRT signature, blinded            1,178,165        1,450,000   ``test-top-perf``
                                            cycles
@@ -158,25 +159,32 @@ with its downstream checks                 sample of
                                            24,570 faults
 Transient recovery of alarmed RSA-2048     339 of 342       95%         ``campaign-recovery``
 runs, 2,000 flips                          (99.1%)
-lkb_fadd alone, worst slack at 480 MHz     +266.8 ps        0           ``synth-fadd``
+lkb_fadd alone, worst slack at 480 MHz     +288.5 ps        0           ``synth-fadd``
 One PE alone, worst slack at 480 MHz       +241.5 ps        0           ``synth-pe``
 Reduced top level, worst slack at 480 MHz  +210.6 ps        0           ``synth-reduced``
 Whole design, worst slack at 480 MHz       +88.7 ps         0           ``synth``
 =========================================  ===============  ==========  ====================
 
+The held write of lkb_fadd adds one cycle to every operation. The figures of
+``test-top-perf``, ``test-datapath-full``, ``campaign-recovery`` and
+``detect-fadd`` above were measured before it and have not been measured
+again.
+
 The pair figures are the median distance between the issues of successive
 p and q multiplication pairs; the architecture's estimates are 214 and 418
 cycles. The limit of a retry is the specification's one multiplication plus
-100 cycles (126 + 100 at s = 32, 228 + 100 at s = 64). A retry's cost is the
-number of cycles the pair needs to commit beyond the same pair without the
-fault, at the worst fault point: ``chainretry`` and ``chainsrc`` sweep the
-fault every 8 cycles through both multiplications of a pair, on both chains.
+100 cycles (126 + 100 at s = 32, 228 + 100 at s = 64, as that run measured
+them). A retry's cost is the number of cycles the pair needs to commit beyond
+the same pair without the fault, at the worst fault point: ``chainretry`` and
+``chainsrc`` sweep the fault every 8 cycles through both multiplications of a
+pair, on both chains.
 An alarm that names one chain retries that chain alone. Any other alarm
 flushes both and issues both again, and the two overlap as they did before,
 so a full flush costs about the same as the retry of one chain. At s = 32 the
 ring buffer holds no word, so it has no fault point there.
 
-``synth``, ``synth-reduced`` and ``synth-fadd`` were run on the current RTL.
+``synth-fadd`` was run on the current RTL. ``synth`` and ``synth-reduced``
+were run on the RTL before the held write of lkb_fadd.
 ``synth-pe`` was run on the current PE RTL.
 
 Recovery campaign
@@ -418,16 +426,6 @@ Known issues
 Each line is a test that fails, a target that is missed, a feature that is
 not built yet, or a weakness found by a probe or by reasoning.
 
-- A flip of lkb_fadd's destination bank bit during a setup doubling of the
-  q context is caught by the copy compare and retried, but in 4 of 16 fault
-  points of ``test-top-retry`` ``retry_dst_bank`` the job still ends in
-  VERIFY. The main copy's write reaches the wrong bank one cycle before the
-  compare alarm, so it overwrites a row that the retry does not write again,
-  and no tag check sees the damage before the verification. In MODEXP the
-  same flip ended in FAULT at all five fault points, and no run released a
-  wrong value, but a MONTMUL or MODEXP job has no verification to stop such a
-  value. Holding the write for a cycle until the compare has passed would
-  close this.
 - ``test-top-retry`` ``retry_permanent`` fails. A permanent PE fault that
   starts in the middle of a pass makes the first failure name a later word
   than the failure of the retry, so the PE is not retired before the second
@@ -471,19 +469,21 @@ not built yet, or a weakness found by a probe or by reasoning.
 - The stuck-at detection coverage of lkb_fadd with its downstream checks
   (``make detect-fadd``) was measured on a random sample of 24,570 of the
   132,116 collapsed faults, not on the whole list, and on the RTL before the
-  last timing change of lkb_fadd (the zero detect of the lanes and the PRODNT
-  bit). The whole list was run only by the earlier harness that simulated
-  lkb_fadd alone. The harness credits neither an alarm that names one chain
+  last timing changes of lkb_fadd (the zero detect of the lanes, the PRODNT
+  bit and the held write). ``make detect-sample`` has not been run on the
+  held write either. The whole list was run only by the earlier harness that
+  simulated lkb_fadd alone. The harness credits neither an alarm that names one chain
   while the other chain has an operation in flight nor lkb_fmgr's own
   ``op_end`` failure, so its figure is a lower bound.
-- Inside lkb_fadd, the compare of the two copies raises its alarm a cycle
-  after the output that differs. The commit follows at least two cycles
-  after ``done`` and three after the last write in the recorded trace, and
-  no assertion checks that margin. A compare alarm names word 0, not the
-  word index. The alarm that names one chain when only the written data
-  differs has no test with two multiplications in flight. A stuck input net
-  ahead of both copies (a ``rd_data`` bit, for example) corrupts both alike
-  and is seen only by lkb_resid.
+- A compare alarm of lkb_fadd's two copies names word 0, not the word
+  index. The alarm that names one chain when only the written data differs
+  has no test with two multiplications in flight. A stuck input net ahead of
+  both copies (a ``rd_data`` bit, for example) corrupts both alike and is
+  seen only by lkb_resid.
+- A flip of the data in lkb_fadd's hold register, after the copies' compare,
+  reaches the bank and is seen only by lkb_resid's write-path residue at
+  ``op_end`` (``test-fadd-smoke``). The held request, bank, row and side are
+  checked against the check copy's held address at the port.
 - The PE meets the detection target (99.14%), but 601 faults are missed.
   Inside the PE, ``qf_data_reg`` has no parity, the valid flags and
   ``u_ctl.emit_words_reg`` have no check, ``u_ctl.words`` is an input of the
@@ -507,7 +507,7 @@ not built yet, or a weakness found by a probe or by reasoning.
   2 million cells against the architecture's estimate of about 300,000 for
   the whole array. The kept checker of the product tree (28,024 cells) is
   larger than the tree it checks (12,655). lkb_fadd doubles with its second
-  copy, from about 12,300 to 25,039 cells (``make synth-fadd``).
+  copy, from about 12,200 to 25,193 cells (``make synth-fadd``).
 - Hold is not checked, and ``make pnr`` and the gate-level check from X have
   not been run.
 - The first A row of an operation arrives in exactly the cycle its first pass
@@ -529,9 +529,10 @@ not built yet, or a weakness found by a probe or by reasoning.
   the PRODNT that follows, which retries the PRODNT rather than the NINV, so
   the job aborts.
 - The write-path residue covers data, not addresses. A flip of the write row,
-  bank or word index inside lkb_fadd is caught by the copy compare, but only
-  after the write (see the first line). After lkb_fadd's port it is seen only
-  by a later tag check, which ends in an abort rather than a recovery.
+  bank or word index inside lkb_fadd stops the write before it reaches
+  lkb_opmem. After lkb_fadd's port (in lkb_opmem's bank select, for example)
+  it is seen only by a later tag check, which ends in an abort rather than a
+  recovery.
 - MODEXP and the p and q contexts still build R^2 mod N by about s + 83
   modular doublings each.
 - lkb_seq issues one cycle after a commit; issuing in the commit cycle broke
@@ -543,9 +544,6 @@ not built yet, or a weakness found by a probe or by reasoning.
   hand-written invariant and is not part of CI.
 - Release gating is checked only for 40 cycles after reset (the shortest
   MONTMUL release) and checker soundness has no proof yet (``make formal``).
-- lkb_fadd_core.v keeps about 610 lines of logic, slightly over the split
-  point, because the pending array results and the flags that the
-  testbenches and the checker reach stay in it.
 - The netlist check treats a kept module's inputs as live, so a constant
   driven into it from the parent is not seen, and it shows that both copies
   of a pair exist, not that their compare reads them.

@@ -100,8 +100,8 @@ equivalence only (`make formal`, outside CI).
 
 | Figure | Measured | Limit | Make target |
 |---|---|---|---|
-| 2,048-bit multiplication, issue to commit | 228 cycles | 260 | `make test-top` |
-| RSA-2048 CRT signature with verification, dp and dq blinded by 64 bits | 324,059 cycles | 360,000 | `make test-top` |
+| 2,048-bit multiplication, issue to commit | 229 cycles | 260 | `make test-top` |
+| RSA-2048 CRT signature with verification, dp and dq blinded by 64 bits | 324,742 cycles | 360,000 | `make test-top` |
 | RSA-4096 CRT signature, blinded likewise | 1,178,165 cycles | 1,450,000 | `make test-top-perf` |
 | 2,048-bit multiplication, one PE retired | 234 cycles | 520 | `make test-top-perf` |
 | RSA-2048 CRT signature, one PE retired | 335,427 cycles | 720,000 | `make test-top-perf` |
@@ -116,6 +116,10 @@ equivalence only (`make formal`, outside CI).
 | Reduced top level (4 PEs), worst slack at 480 MHz | +210.6 ps | 0 | `make synth-reduced` |
 | Whole design, worst slack at 480 MHz | +88.7 ps | 0 | `make synth` |
 | Whole design, cells | 2,189,729 | | `make synth` |
+
+The held write of lkb_fadd adds one cycle to every operation. The figures of
+`test-top-perf`, `test-datapath-full`, `campaign-recovery`, `detect-fadd`,
+`synth-reduced` and `synth` above were measured before it.
 
 `doc/verification.rst` lists every test target and the known issues, and
 `doc/synthesis.rst` the timing paths and their fixes.
