@@ -17,6 +17,7 @@ module lkb_seq_fv (
     input logic                    op_retry,
     input logic                    op_abort,
     input logic                    commit_chain,
+    input logic                    retry_one,
     input logic                    stop,
     input logic                    rd_valid,
     input logic [`LKB_DWORD_W-1:0] rd_data,
@@ -24,8 +25,11 @@ module lkb_seq_fv (
     input logic                    sweep_busy
 );
 
-  logic clr_req;
-  logic clr_busy_reg;
+  logic                   clr_req;
+  logic                   clr_busy_reg;
+  logic                   slot_open;
+  logic                   cpl_valid;
+  logic [`LKB_STAT_W-1:0] cpl_status;
 
   // The slot clear is busy from the cycle after its request until it finishes
   always_ff @(posedge clk) begin
@@ -39,6 +43,26 @@ module lkb_seq_fv (
   logic init_reg = 1'b1;
   always_ff @(posedge clk) init_reg <= 1'b0;
   always_comb if (init_reg) assume (!rst_n);
+
+  // lkb_fmgr sends one decision a cycle
+  always_comb if (rst_n) assume (!(op_commit && (op_retry || op_abort)));
+
+  // Reachability, written as assertions that are expected to fail. The search for an
+  // opening runs without retries, aborts, stops or stalls to keep it short.
+`ifdef FV_REACH
+  always_comb begin
+    if (rst_n) begin
+      if (`FV_REACH == 1) begin
+        assume (!op_retry && !op_abort && !stop && arr_ready && fadd_ready);
+        f_reach_open : assert (!slot_open);
+      end
+      if (`FV_REACH == 2) begin
+        assume (!op_abort && !stop && arr_ready && fadd_ready);
+        f_reach_verify : assert (!(cpl_valid && (cpl_status == `LKB_STAT_VERIFY)));
+      end
+    end
+  end
+`endif
 `endif
 
   lkb_seq u_seq (
@@ -47,15 +71,15 @@ module lkb_seq_fv (
       .job_valid    (job_valid),
       .job_desc     (job_desc),
       .job_ready    (),
-      .cpl_valid    (),
+      .cpl_valid    (cpl_valid),
       .cpl_tag      (),
-      .cpl_status   (),
+      .cpl_status   (cpl_status),
       .cpl_cycles   (),
       .busy         (),
       .cur_tag      (),
       .kslot        (),
       .ioslot       (),
-      .slot_open    (),
+      .slot_open    (slot_open),
       .slot_close   (),
       .slot_index   (),
       .mul_cyc_valid(),
@@ -72,7 +96,7 @@ module lkb_seq_fv (
       .op_retry     (op_retry),
       .op_abort     (op_abort),
       .commit_chain (commit_chain),
-      .retry_one    (1'b0),
+      .retry_one    (retry_one),
       .stop         (stop),
       .tags_clear   (),
       .job_start    (),

@@ -1,74 +1,115 @@
 #!/usr/bin/env python3
-"""Print one line per SymbiYosys task of the given .sby files and fail unless all pass."""
+"""Print one line per SymbiYosys task of the given .sby files and fail unless all pass.
+
+A task passes only when its proof is complete (unbounded) or, for a reachability
+task, when the target was reached. A bounded pass, an undecided proof, a time-out
+and a task without a readable result all fail.
+"""
 
 import re
 import sys
 from pathlib import Path
 
 
+def sections(sby_text):
+    """Lines of each [section]."""
+    result = {}
+    name = None
+    for line in sby_text.splitlines():
+        stripped = line.strip()
+        if stripped.startswith("[") and stripped.endswith("]"):
+            name = stripped[1:-1]
+            result[name] = []
+        elif name and stripped and not stripped.startswith("#"):
+            result[name].append(stripped)
+    return result
+
+
 def tasks_of(sby_text):
     """Task name and group, from the [tasks] section."""
     tasks = []
-    section = None
-    for line in sby_text.splitlines():
-        line = line.strip()
-        if line.startswith("["):
-            section = line
-            continue
-        if section == "[tasks]" and line:
-            name, *groups = line.split()
-            tasks.append((name, groups[0] if groups else ""))
+    for line in sections(sby_text).get("tasks", []):
+        name, *groups = line.split()
+        tasks.append((name, groups[0] if groups else ""))
     return tasks
 
 
-def option(sby_text, group, key):
-    """Value of an option, taking a group-qualified line first."""
-    plain = None
-    for line in sby_text.splitlines():
-        match = re.match(r"^(?:(\w+):\s*)?" + key + r"\s+(\S+)", line.strip())
-        if match:
-            if match.group(1) == group:
-                return match.group(2)
-            if match.group(1) is None:
-                plain = match.group(2)
-    return plain
+def qualified(lines, name, group):
+    """The lines that apply to a task: unqualified ones and those of its name or group."""
+    chosen = []
+    for line in lines:
+        match = re.match(r"^(\w+):\s*(.*)$", line)
+        if match and " " not in match.group(1):
+            if match.group(1) in (name, group):
+                chosen.append(match.group(2))
+        else:
+            chosen.append(line)
+    return chosen
 
 
-def result(workdir, group, depth):
+def option(sby_text, name, group, key):
+    value = None
+    for line in qualified(sections(sby_text).get("options", []), name, group):
+        parts = line.split()
+        if len(parts) >= 2 and parts[0] == key:
+            value = parts[1]
+    return value
+
+
+def engine(sby_text, name, group):
+    lines = qualified(sections(sby_text).get("engines", []), name, group)
+    return lines[-1] if lines else "?"
+
+
+def run_time(log):
+    match = re.search(r"Elapsed clock time \[H:MM:SS \(secs\)\]: \S+ \((\d+)\)", log)
+    return f"{match.group(1)} s" if match else "time unknown"
+
+
+def result(workdir, mode, depth):
     status_file = workdir / "status"
     if not status_file.exists():
-        return False, "FAIL (no result, the run did not finish)"
-    status = status_file.read_text().split()[0]
-    log = (workdir / "logfile.txt").read_text() if (workdir / "logfile.txt").exists() else ""
-    if group == "reach":
-        step = re.search(r"failed assertion .* step (\d+)", log) or \
-            re.search(r"was asserted in frame (\d+)", log)
-        if step:
-            return True, f"PASS (reached at step {step.group(1)})"
-        return False, f"FAIL (not reached within depth {depth}, status {status})"
-    if status == "PASS":
-        if group in ("pdr", "kind"):
-            return True, "PASS (proved, unbounded)"
-        return True, f"PASS (bounded, depth {depth})"
+        return False, "FAIL (no result, the run did not finish)", ""
+    words = status_file.read_text().split()
+    status = words[0] if words else "UNPARSED"
+    log_file = workdir / "logfile.txt"
+    log = log_file.read_text() if log_file.exists() else ""
+    seconds = run_time(log)
     step = re.search(r"failed assertion .* step (\d+)", log) or \
-        re.search(r"was asserted in frame (\d+)", log)
+        re.search(r"was asserted in frame (\d+)", log) or \
+        re.search(r"Assert failed in .*\n.*step (\d+)", log)
+    if mode == "reach":
+        if status == "FAIL":
+            where = f" at step {step.group(1)}" if step else ""
+            return True, f"PASS (reached{where})", seconds
+        return False, f"FAIL (not reached within depth {depth}, status {status})", seconds
+    if status == "PASS" and mode == "prove":
+        return True, "PASS (proved, unbounded)", seconds
+    if status == "PASS":
+        return False, f"FAIL (bounded only, depth {depth})", seconds
     where = f" at step {step.group(1)}" if step else ""
-    return False, f"FAIL ({status}{where})"
+    return False, f"FAIL ({status}{where})", seconds
 
 
 def main():
     build = Path(sys.argv[1])
     ok = True
-    for sby in sys.argv[2:]:
+    for argument in sys.argv[2:]:
+        # file.sby:task,task keeps those tasks only
+        sby, _, chosen = argument.partition(":")
         text = Path(sby).read_text()
         stem = Path(sby).stem
+        wanted = set(chosen.split(",")) if chosen else None
         for name, group in tasks_of(text):
-            depth = option(text, group, "depth") or "20"
-            passed, line = result(build / f"{stem}_{name}", group, depth)
+            if wanted is not None and name not in wanted:
+                continue
+            mode = option(text, name, group, "mode") or "bmc"
+            if group == "reach":
+                mode = "reach"
+            depth = option(text, name, group, "depth") or "20"
+            passed, line, seconds = result(build / f"{stem}_{name}", mode, depth)
             ok = ok and passed
-            engine = {"pdr": "abc pdr", "kind": "smtbmc k-induction", "bmc": "abc bmc3",
-                      "reach": "abc bmc3"}.get(group, group)
-            print(f"formal {stem} {name} [{engine}]: {line}")
+            print(f"formal {stem} {name} [{engine(text, name, group)}]: {line}, {seconds}")
     sys.exit(0 if ok else 1)
 
 

@@ -1,16 +1,36 @@
-# SymbiYosys proofs of lkb_regs and lkb_seq, and their properties as SVA in Verilator
+# SymbiYosys proofs of lkb_regs, lkb_seq and the datapath checkers, and their properties as SVA in Verilator
 
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(abspath $(BUILD))/formal
-FORMAL_JOBS ?= 4
+FORMAL_JOBS ?= 2
 SBY ?= sby
 
-.PHONY: formal formal-regs formal-seq formal-eqv formal-sva
+.PHONY: formal formal-ci formal-regs formal-seq formal-checkers formal-eqv formal-sva
 
 # sby exits non-zero on any failed task, so the summary gives the verdict
-formal: formal-regs formal-seq formal-eqv formal-sva
+formal: formal-regs formal-seq formal-checkers formal-eqv formal-sva
 	python3 $(FORMAL_DIR)/summary.py $(FORMAL_BUILD) $(FORMAL_DIR)/regs.sby $(FORMAL_DIR)/seq.sby \
-		$(FORMAL_DIR)/seq_eqv.sby
+		$(FORMAL_DIR)/checkers.sby $(FORMAL_DIR)/seq_eqv.sby
+
+# The proofs that finish in a few minutes: the release gating of lkb_seq and the
+# checker lemmas of the trees and of lkb_resid. Reachability, lkb_regs, the PE
+# residue lemmas and the mutant equivalence stay in formal.
+FORMAL_CI_SEQ := open_verified open_no_fail open_count fail_status fail_cleared ok_opened
+FORMAL_CI_CHECKERS := layer_quiet_65 layer_exact_65 layer_exact_65_last layer_quiet_38 layer_exact_38 \
+	layer_quiet_35 layer_exact_35 acc_quiet acc_parity delay_quiet qadd_agree res_add res_fold res_sums \
+	res_settle res_decide
+FORMAL_COMMA := ,
+FORMAL_SPACE := $(subst x, ,x)
+
+formal-ci:
+	@mkdir -p $(FORMAL_BUILD)
+	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/seq seq.sby $(FORMAL_CI_SEQ) \
+		> $(FORMAL_BUILD)/seq_ci.log 2>&1
+	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/checkers checkers.sby \
+		$(FORMAL_CI_CHECKERS) > $(FORMAL_BUILD)/checkers_ci.log 2>&1
+	python3 $(FORMAL_DIR)/summary.py $(FORMAL_BUILD) \
+		$(FORMAL_DIR)/seq.sby:$(subst $(FORMAL_SPACE),$(FORMAL_COMMA),$(FORMAL_CI_SEQ)) \
+		$(FORMAL_DIR)/checkers.sby:$(subst $(FORMAL_SPACE),$(FORMAL_COMMA),$(FORMAL_CI_CHECKERS))
 
 formal-regs:
 	@mkdir -p $(FORMAL_BUILD)
@@ -21,6 +41,11 @@ formal-seq:
 	@mkdir -p $(FORMAL_BUILD)
 	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/seq seq.sby \
 		> $(FORMAL_BUILD)/seq.log 2>&1
+
+formal-checkers:
+	@mkdir -p $(FORMAL_BUILD)
+	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/checkers checkers.sby \
+		> $(FORMAL_BUILD)/checkers.log 2>&1
 
 # Mutant row 29 against the product, from reset. mutants.py writes the mutant
 # and a control copy whose step 83 names TMP0 under the build folder, and the
@@ -45,7 +70,7 @@ FORMAL_SEQ_SRC := $(RTL_DIR)/lkb_seq.v $(RTL_DIR)/lkb_seq_ucode.v $(RTL_DIR)/lkb
 	$(RTL_DIR)/lkb_seq_len.v $(RTL_DIR)/lkb_seq_hold.v $(RTL_DIR)/lkb_seq_exp.v \
 	$(RTL_DIR)/lkb_seq_win.v $(RTL_DIR)/lkb_seq_twin.v $(RTL_DIR)/lkb_seq_mirror.v $(RTL_DIR)/lkb_seq_step.v \
 	$(RTL_DIR)/lkb_secded_enc.v $(RTL_DIR)/lkb_secded_dec.v dv/unit/seq/tb_seq.sv \
-	$(FORMAL_DIR)/lkb_seq_props.sv
+	$(RTL_DIR)/checkers/lkb_formal_mirror_chk.sv
 
 formal-sva:
 	@mkdir -p $(FORMAL_BUILD)/sva_regs $(FORMAL_BUILD)/sva_seq
