@@ -275,8 +275,9 @@ came with a failing case, and each fix has its test.
      - A failed compare is final in lkb_seq: a retry then ends the job with
        VERIFY and a cleared slot, and an abort wins over a retry in the same
        cycle.
-     - ``make formal`` ``open_gated`` and ``fail_cleared`` (hold to 40
-       cycles).
+     - ``make formal`` ``open_verified``, ``open_no_fail``,
+       ``fail_status`` and ``fail_cleared`` (proved unbounded by
+       k-induction, with the retry of one chain free).
 
 Review of the retry of one chain
 --------------------------------
@@ -352,7 +353,10 @@ worked through the RTL, and each row gives the outcome.
      - None needed.
      - ``test-fmgr`` (sequencer alarm); ``test-seq`` ``retry-one`` for the
        re-issue itself; ``test-top-retry`` ``retry_rollback`` (a sequencer
-       alarm a cycle before, at and a cycle after the retry of one chain)
+       alarm a cycle before, at and a cycle after the retry of one chain);
+       ``make formal`` release gating, whose harness leaves ``retry_one``,
+       the commits and the alarm timing free, so every release in these
+       cases follows a passed compare
    * - C6
      - A PE between passes forwards operand words of either chain and names
        the chain of its last pass. A parity alarm there named chain 0 for a

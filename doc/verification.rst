@@ -455,9 +455,7 @@ not built yet, or a weakness found by a probe or by reasoning.
   ``chainsrc``). That figure comes from a testbench stand-in for the ECC alarm
   with its chain tie cleared, not from each of these sources.
 - The failing chain's multiplication runs to its end before its retry, so an
-  early fault costs as much as a late one. The lkb_seq formal harness ties
-  ``retry_one`` low, so the release checks do not cover a retry of one chain.
-  The 4,095-cycle fallback for a dropped operation that never ends (review
+  early fault costs as much as a late one. The 4,095-cycle fallback for a dropped operation that never ends (review
   case C8) is covered by reasoning only.
 - Three runs of the recovery campaign, flips of bit 16 of the public
   exponent's row register in a window decoder of lkb_seq, end in FAULT rather
@@ -495,10 +493,20 @@ not built yet, or a weakness found by a probe or by reasoning.
   could let it recover. A prepared descriptor flipped in its own issue cycle
   goes out once and is flushed a cycle later. The cycle and multiplication
   counters are not protected (a flip gives a wrong cycle count only).
-- The lkb_seq formal harness assumes no commit in the cycle a sequencer
-  alarm is raised, so the dropped commit of that cycle is covered by
-  ``test-seq`` only. ``make formal-seq`` (depth 40) took about two hours on a
-  loaded machine.
+- The release-gating proofs of lkb_seq assume that lkb_fmgr never commits in
+  the cycle of a retry or an abort, and that the slot clear is busy from the
+  cycle after its request. Both are checked by assertions in every top-level
+  test, not proved on lkb_fmgr and lkb_sweep. The proofs are about fault-free
+  runs and say nothing about a flip inside lkb_seq.
+- Found by reasoning, not run: lkb_seq takes a commit in the cycle in which
+  its own flag check (``flags_bad``) fires, and that check also stops the
+  verification failure of the commit. A flip of ``eq_reg`` from 0 to 1, or of
+  ``fl_veri_reg[0]`` from 1 to 0, that lands exactly in the cycle the release
+  CMP commits therefore lets the failed compare commit with only a SEQ alarm.
+  If lkb_fmgr answers with a retry, the rollback returns to the checkpoint
+  after the CMP, where the program is at its final step, and the slot opens
+  with the expected count. The window is one cycle per job, so the recovery
+  campaign is unlikely to hit it, and no fault test targets it.
 - ``make synth`` meets 480 MHz at full size with only 88.7 ps to spare
   before placement, on the path from the retirement mask to the AXI4 window
   (``doc/synthesis.rst``). The PE's slack moves by about 200 ps between runs
@@ -541,8 +549,18 @@ not built yet, or a weakness found by a probe or by reasoning.
   partition from reset did not finish in 20 minutes. The proof that the row
   changes no output of lkb_seq_step (``make formal``, ``seq_eqv``) rests on a
   hand-written invariant and is not part of CI.
-- Release gating is checked only for 40 cycles after reset (the shortest
-  MONTMUL release) and checker soundness has no proof yet (``make formal``).
+- In the last run, ``reach_verify``, ``pe_res_words``, ``pe_res_pass`` and
+  ``pe_res_fix`` had not finished when they were stopped, after 30 to 50
+  minutes on the loaded machine, so ``make formal`` fails until a run
+  decides them. ``pe_res_pass`` was proved in 592 s before its harness
+  replaced the remainder by the folding reduction of ``pe_res_reduce``, and
+  ``reach_verify`` had searched 23 steps of the about 45 that a failed
+  MONTMUL verification needs. ``make formal-ci`` does not include them.
+- Checker soundness is proved lemma by lemma (``make formal``,
+  ``checkers.sby``). The composition into the end check, the parities of the
+  partial-product rows and the six-stage depth of lkb_res_check's left side
+  are argued from the RTL in the Formal section, not proved. No proof runs the
+  PE, the array and lkb_resid together.
 - lkb_fadd_core.v keeps about 610 lines of logic, slightly over the split
   point, because the pending array results and the flags that the
   testbenches and the checker reach stay in it.
@@ -555,22 +573,29 @@ not built yet, or a weakness found by a probe or by reasoning.
   reason and is the longest build in CI.
 - Not built yet: line and branch coverage, the layout (``make pnr``) and the
   gate-level check from X. SymbiYosys proofs cover the job queues, release
-  gating and the equivalence of mutant row 29 only.
+  gating, the checker lemmas and the equivalence of mutant row 29.
 
 Formal
 ------
 
-``make formal`` runs SymbiYosys on three harnesses under ``dv/formal/`` and
-prints one line per property with its result and its depth, or "unbounded"
-for a full proof. It fails when any property fails or is left undecided, and
-it is not part of CI yet. Each harness keeps its unit whole and drives every
-port from free inputs, constrained only by the handshake the neighbouring
-unit follows. The properties live in a module bound into the unit, with the
-history registers they need, so every property is one expression. With
-``FORMAL`` undefined the same module states them as concurrent SVA, and
-``make formal-sva`` binds it into the ``test-regs`` and ``test-seq``
-testbenches under Verilator, where both pass on seed 1 (30,142 checks and 70
-cases).
+``make formal`` runs SymbiYosys on four harnesses under ``dv/formal/`` and
+prints one line per property with its engine, its result ("proved,
+unbounded", or "reached" for a reachability task) and its run time. A
+bounded pass, an undecided or timed-out proof and a task without a readable
+result all fail the target. ``make formal-ci`` runs the release-gating proofs
+and the checker lemmas that finish in a few minutes, and is meant to join
+``make ci``. Each harness keeps its unit whole and drives every port from
+free inputs, constrained only by the handshake the neighbouring unit follows.
+The properties live in a module bound into the unit, with the history
+registers they need, so every property is one expression. The same modules,
+with ``FORMAL`` undefined, state them as concurrent SVA: those of lkb_seq in
+``rtl/checkers/lkb_formal_mirror_chk.sv``, those of the PE in
+``lkb_formal_pe_chk.sv`` and those of lkb_resid in ``lkb_formal_res_chk.sv``,
+and every top-level test runs them. ``make formal-sva`` also binds the
+lkb_regs and lkb_seq properties into the ``test-regs`` and ``test-seq``
+testbenches, where both pass on seed 1 (30,142 checks and 80 cases). The
+reduced top-level tests of ``test-top`` and ``test-top-retry`` pass with the
+new checkers bound in.
 
 lkb_regs is proved with the AXI4-Lite and AXI4 ports entirely free and an
 abstract sequencer in place of lkb_seq. The abstract sequencer takes a job
@@ -586,73 +611,205 @@ CQ_HEAD1. The two tracked proofs go through by k-induction once the harness
 also asserts what the queues hold (the tracked slot, the pointers and the
 levels), and those helper assertions are proved in the same run.
 
-lkb_seq is checked in the formal build (``LKB_NUM_PE=2``,
-``LKB_MAX_WORDS=2``) with the datapath, lkb_fmgr and the slot clear replaced
-by free inputs. The harness only requires that a vector operation reports
-``fadd_done`` once before its commit, that no commit arrives with nothing in
-flight, after a retry, abort or stop, or between a sequencer alarm and its
-retry or abort, and that ``clr_busy`` rises in the cycle after ``clr_req``.
-The compare that gates release is the last operation committed before
-``slot_open``, and the harness counts commits on its own. An ending by
-``stop`` (zeroize or lock) is excluded from the clear property, because the
-sweep that follows clears every bank.
+Release gating
+~~~~~~~~~~~~~~
 
-=================  ===========  ============  =======  ==================================================
-Property           Engine       Depth         Result   Meaning
-=================  ===========  ============  =======  ==================================================
-``jq_level``       abc pdr      unbounded     proved   The job queue level follows accepted submissions,
-                                                       takes and cancels
-``jq_response``    abc pdr      unbounded     proved   A submission is answered OKAY exactly when the
-                                                       queue has room, no sweep runs, the engine is not
-                                                       locked and no cancel is present, and a refused one
-                                                       changes nothing
-``jq_order``       k-induction  unbounded     proved   The tracked job reaches lkb_seq at its turn with
-                                                       the descriptor the host wrote
-``jq_stays``       abc pdr      unbounded     proved   The tracked job stays queued until its turn or a
-                                                       cancel
-``jq_no_phantom``  abc pdr      unbounded     proved   No job is offered from an empty queue
-``cq_level``       abc pdr      unbounded     proved   The completion queue level follows completions and
-                                                       accepted CQ_POP writes
-``cq_start_room``  abc pdr      unbounded     proved   A job starts only with a free completion entry
-``cq_no_loss``     abc pdr      unbounded     proved   No completion meets a full queue
-``cq_order``       k-induction  unbounded     proved   The tracked record reads back at CQ_HEAD0 and
-                                                       CQ_HEAD1 at its turn, unchanged
-``open_gated``     abc bmc3     40 cycles     holds    ``slot_open`` only after a committed CMP that
-                                                       compared equal, with the count of commits equal to
-                                                       the expected count from lkb_seq_len
-``fail_cleared``   abc bmc3     40 cycles     holds    A completion other than OK follows a finished slot
-                                                       clear of this job and no opening
-``ok_opened``      abc bmc3     40 cycles     holds    A completion with OK follows an opening and no
-                                                       clear
-``reach_open``     abc bmc3     reachability  step 37  ``slot_open`` can be reached
-``reach_fail``     abc bmc3     reachability  step 10  A cleared ending can be reached
-=================  ===========  ============  =======  ==================================================
+lkb_seq is proved in the formal build (``LKB_NUM_PE=2``, ``LKB_MAX_WORDS=2``)
+with the datapath, lkb_fmgr and the slot clear replaced by free inputs,
+``retry_one`` and ``commit_chain`` included, so the retry of one chain is
+covered. A checker module keeps the fault manager's view of the job: the
+operations in flight and whether each is a CMP (taken from ``op_desc`` at
+issue, where the next issue after a retry of one chain is the same operation
+again), the flag of the last result reported since the last issue, and the
+history of the job (commits, the result of the last one, a failed compare, an
+opening, a clear and a stop). A commit counts only while no alarm of lkb_seq
+is pending, because lkb_seq drops a commit that meets its own alarm and issues
+that operation again after the rollback. This is how a commit in the cycle a
+sequencer alarm is raised is covered, so the earlier assumption that no such
+commit comes is gone.
 
-All the lkb_regs properties are proved. The lkb_seq properties are checked
-for the first 40 cycles after reset and not beyond. The quickest release, a
-one-word MONTMUL with no retry or stall, opens its slot at step 37, so the
-bound covers that job and its ending but no MODEXP or RSA_CRT release, whose
-programs run well past it even in the formal build. The search for
-``reach_open`` runs without retries, aborts, stops and stalls to keep it
-short. Reachability is written as an assertion that is expected to fail,
-because this version of yosys-witness cannot turn abc's counterexample into a
-trace (``aigsmt none``), so a failing lkb_seq property has no trace file.
+==================  ==========================================================
+Property            Meaning
+==================  ==========================================================
+``open_verified``   ``slot_open`` only when the last committed operation was a
+                    CMP whose result compared equal
+``open_no_fail``    ``slot_open`` never after a failed compare in the same job
+``open_count``      ``slot_open`` only with the number of commits equal to the
+                    expected count from lkb_seq_len
+``fail_status``     A job with a failed compare completes with VERIFY, or with
+                    CANCEL when a stop ended it
+``fail_cleared``    A completion other than OK follows a finished slot clear of
+                    this job and no opening, unless a stop ended it
+``ok_opened``       A completion with OK follows an opening, no clear and no
+                    failed compare
+==================  ==========================================================
 
-The first runs of the two release checks failed, and both cases are now
-fixed in lkb_seq. ``open_gated`` failed at step 38: a one-word MONTMUL reached
-its release compare, lkb_fadd reported ``flag_eq`` low, the CMP committed and
-lkb_seq raised VERIFY and halted. When lkb_fmgr then answered with
-``op_retry`` instead of ``op_abort``, the rollback returned to the last
-commit, which was the failed CMP itself, cleared the verification failure,
-and the program finished with the expected count, so ``slot_open`` rose
-without a successful compare. lkb_fmgr aborts on VERIFY by its policy, but
-the release then depended on lkb_fmgr and on the alarm source that reaches
-it. ``fail_cleared`` failed at step 39, and we read the likely case from
-lkb_seq: ``op_retry`` and ``op_abort`` in the same cycle in S_HALT, where the
-abort set the status and the rollback won the next state. lkb_seq now ends a
-job whose compare failed with VERIFY when a retry arrives, and lets an abort
-win over a retry in the same cycle. With that change both checks hold to
-40 cycles.
+An ending by ``stop`` (zeroize or lock) is excluded from the clear, because
+the sweep that follows clears every bank. The properties are proved by
+k-induction at depth 3 together with four invariants
+(``dv/formal/lkb_seq_inv.sv``), which each task proves as well:
+
+- every held word is a code word, and every mirrored or complemented copy
+  (job word, flight records, counts in flight, verification flags and the
+  compare flag, descriptor parities) agrees with its original;
+- while lkb_seq runs, the checker's count of operations in flight, its CMP
+  flags, its pending repeat and its result flag equal lkb_seq's own, a
+  waiting descriptor is the current step's, and the checker has nothing in
+  flight in the idle, check, open and ending states;
+- the state, status and job history agree: a failed compare holds lkb_seq in
+  HALT or an ending, the status is OK until an ending, the clear has run in
+  the second cycle of ``S_CLRW``, and the commit count equals lkb_seq's count
+  from ``S_PREP`` to ``S_OPEN``, where it equals the expected count;
+- the program counter, the return address and both checkpoints stay inside
+  the microcode, no return address is a final step, and at a final step
+  (80 or 113) either the release CMP is alone in flight or nothing is and the
+  last commit was a passed CMP, and the same holds of a checkpoint at a final
+  step.
+
+The microcode table becomes a ROM in Yosys, whose contents induction would
+leave free, so the script maps it to logic (``memory_map``) before the proof.
+Two assumptions remain, and the top-level tests check both as assertions in
+``lkb_formal_mirror_chk`` in every run (``test-top``, ``test-top-retry``,
+``test-top-fault``):
+
+============================================  ====================================
+Assumption                                    Checked in simulation by
+============================================  ====================================
+lkb_fmgr never commits in a cycle with a      ``a_one_decision``
+retry or an abort
+The slot clear is busy from the cycle after   ``a_clear_starts`` (in lkb_top a
+its request, for as long as it chooses        sweep takes the clear over instead)
+============================================  ====================================
+
+Reachability tasks show that the harness is not over-constrained.
+``reach_open`` finds an opening, searched without retries, aborts, stops or
+stalls to keep it short, and ``reach_verify`` finds a completion with VERIFY.
+Both are written as assertions that are expected to fail, because this
+version of yosys-witness cannot turn abc's counterexample into a trace
+(``aigsmt none``).
+
+Checker soundness
+~~~~~~~~~~~~~~~~~
+
+A proof that no parity or residue check of the PE alarms on a fault-free run
+would need the solver to reason through the two 32x32 multipliers of the
+product stage, and that is out of reach. So we split it. Every lemma below
+holds for all inputs, with the operand parities of a tree taken as right, and
+is proved by k-induction in ``dv/formal/checkers.sby``:
+
+===================  ==========================================================
+Property             Meaning
+===================  ==========================================================
+``layer_quiet_W``    A 3:2 group of width W (65, 38 and 35, the product,
+                     accumulate and high trees) never raises its layer alarm
+``layer_exact_W``    When the group's three inputs add up to less than 2^W, its
+                     sum and carry add up to exactly that, and the predicted
+                     parities of both outputs equal their real parities
+``layer_exact_65_``  The same for the last layer of the product tree, which
+``last``             passes predicted parities on instead of checking them
+``acc_quiet``        lkb_mmpe_acc as a whole: neither the accumulate nor the
+                     high tree ever alarms, for every input value
+``acc_parity``       The four output parities of lkb_mmpe_acc equal the real
+                     parities of its outputs
+``delay_quiet``      The fix-pass delay line never raises its parity alarm
+``qadd_agree``       lkb_mmqadd equals the quotient adder of lkb_mmpe
+``res_add``          lkb_res_add gives a + b modulo 2^16-1
+``res_fold``         A 16x16 product folded by lkb_res_add is the product
+                     modulo 2^16-1
+``res_sums``         The quotient, write-row and encoded-row sums of
+                     lkb_res_check equal the sums of their inputs modulo
+                     2^16-1
+``res_settle``       The left side of the end check is taken only after its
+                     operands have held still for its six pipeline stages
+``res_decide``       A settled end check of an array operation fails exactly
+                     when the write residue and the left side differ modulo
+                     2^16-1
+``pe_res_words``     The PE's input and output word residues, kept in
+                     carry-save form, equal the sums of the words modulo
+                     2^16-1
+``pe_res_delta``     The expected change of a pass equals the folded products
+                     less the quotient residue, stage by stage
+``pe_res_pass``      The pass check alarms exactly when the output residue
+                     differs from the input residue plus the change
+``pe_res_fix``       The same for the fix pass, with \|N\| from the bus words
+                     and \|q_f\| from the multiplier registers
+``pe_res_reduce``    The reduction by folding 16-bit digits, which the PE
+                     lemmas use in place of a remainder, equals the remainder
+                     modulo 2^16-1
+===================  ==========================================================
+
+The pieces compose as follows. A partial-product row of the PE is the word B
+or Ñ shifted and masked by one bit of a_i or q_i, so its parity is that bit
+times the word's parity, which is the parity the PE gives the row. The 64
+rows add up to a_i·B + q_i·Ñ < 2^65, and the accumulate and high trees
+receive operands whose widths alone keep their totals below 2^38 and 2^35. A
+layer whose inputs fit keeps their total exactly (``layer_exact``), so by
+induction over the layers every layer of every tree fits, no carry bit is
+lost, every predicted parity is right and no group alarms
+(``layer_quiet``), and the registers behind the trees receive right
+parities. The quotient adders agree (``qadd_agree``). The trees therefore
+compute T_(i+1) exactly, and the recurrence of ``design.rst`` holds word for
+word. Every residue in the PE and in lkb_resid is then a sum of 16-bit
+halves, and 2^16 is 1 modulo 2^16-1, so a word's residue is its value modulo
+2^16-1. The residue adders are exact (``res_add``, ``pe_res_words``), a
+folded product is the product of the residues (``res_fold``), and
+multiplication respects congruence, so the left side formed after settling
+(``res_settle``) is \|A\|·\|B\| + (\|Q\|·\|N'\| + \|q_f\|)·\|N\| modulo
+2^16-1, and the sums of the write stream give \|T'\| (``res_sums``). The
+array's identity 2^64·A·B + (Q·N' + 2^(32m)·q_f)·N = T'·2^(32m+64) reduces to
+equality of those two residues, so the check passes (``res_decide``). The
+same argument with the per-pass identity gives ``pe_res_pass`` and
+``pe_res_fix``. What is not proved is the composition itself: no proof runs
+the PE, lkb_resid and the array together, the row parities above are read
+from the RTL, and the six-stage depth of the left side is read from
+lkb_res_check. Stated directly on lkb_res_check, the left side modulo
+2^16-1 with the multipliers inside did not finish in ten minutes with
+bitwuzla, which is why it is split into ``res_settle`` and ``res_fold``.
+
+The table gives the last run of every task on the current harnesses:
+``make formal-ci`` with ``FORMAL_JOBS=2`` (31 minutes of wall time), and
+the other tasks of ``seq.sby`` and ``checkers.sby`` started by hand with sby.
+The machine was shared and its load average stood at about 45 on eight
+cores throughout, so these run times are several times those of a quiet
+machine. An earlier run of the same lemmas, before the last changes to the
+harness files, took 7 to 106 s for each lemma of the trees, the adders and
+lkb_res_check, 332 and 592 s for ``pe_res_delta`` and ``pe_res_pass``, and
+27 to 324 s for each release-gating task. lkb_regs and ``seq_eqv`` were not
+run again, because neither their RTL nor their harnesses changed.
+
+=======================  =================  ===========  ===================  =========
+Task                     Engine             Depth        Result               Run time
+=======================  =================  ===========  ===================  =========
+``open_verified``        smtbmc yices       unbounded    proved               318 s
+``open_no_fail``         smtbmc yices       unbounded    proved               320 s
+``open_count``           smtbmc yices       unbounded    proved               561 s
+``fail_status``          smtbmc yices       unbounded    proved               708 s
+``fail_cleared``         smtbmc yices       unbounded    proved               976 s
+``ok_opened``            smtbmc yices       unbounded    proved               895 s
+``reach_open``           abc bmc3           reach        reached, step 30     1109 s
+``reach_verify``         abc bmc3           -            not finished         -
+``layer_quiet_65``       smtbmc bitwuzla    unbounded    proved               155 s
+``layer_exact_65``       smtbmc bitwuzla    unbounded    proved               105 s
+``layer_exact_65_last``  smtbmc bitwuzla    unbounded    proved               307 s
+``layer_quiet_38``       smtbmc bitwuzla    unbounded    proved               152 s
+``layer_exact_38``       smtbmc bitwuzla    unbounded    proved               220 s
+``layer_quiet_35``       smtbmc bitwuzla    unbounded    proved               255 s
+``layer_exact_35``       smtbmc bitwuzla    unbounded    proved               266 s
+``acc_quiet``            smtbmc bitwuzla    unbounded    proved               543 s
+``acc_parity``           smtbmc bitwuzla    unbounded    proved               560 s
+``delay_quiet``          smtbmc bitwuzla    unbounded    proved               695 s
+``qadd_agree``           smtbmc bitwuzla    unbounded    proved               558 s
+``res_add``              smtbmc bitwuzla    unbounded    proved               562 s
+``res_fold``             smtbmc bitwuzla    unbounded    proved               870 s
+``res_sums``             smtbmc bitwuzla    unbounded    proved               660 s
+``res_settle``           smtbmc bitwuzla    unbounded    proved               707 s
+``res_decide``           smtbmc bitwuzla    unbounded    proved               716 s
+``pe_res_words``         smtbmc bitwuzla    -            not finished         -
+``pe_res_delta``         smtbmc bitwuzla    unbounded    proved               37 s
+``pe_res_pass``          smtbmc bitwuzla    -            not finished         -
+``pe_res_fix``           smtbmc bitwuzla    -            not finished         -
+``pe_res_reduce``        smtbmc bitwuzla    unbounded    proved               377 s
+=======================  =================  ===========  ===================  =========
 
 The third harness, ``seq_eqv``, shows that mutant row 29 changes no output
 of lkb_seq_step. It is a miter of lkb_seq_step against a copy with the
@@ -663,11 +820,15 @@ except for the accumulator choice of the setup's chain while pc is 84 or 85.
 Task ``prove`` (formal build) and ``prove_full`` (full size) pass by
 k-induction at depth 4, so the result is unbounded. Task ``negative`` runs
 the same miter on a control copy whose step 83 names TMP0 instead of TMP1,
-and it must find an output difference, which abc bmc3 does at step 5. The
-lkb_seq harness above ties ``retry_one`` low.
+and it must find an output difference, which abc bmc3 does at step 5.
 
-Planted faults show that the checks can fail. On a copy of lkb_seq that
-asserts ``slot_open`` in S_ISSUE, ``open_gated`` fails at step 8. On a copy of
-lkb_regs without the full check on submission, ``jq_response`` fails, and with
-the FIFO head read one entry late ``jq_order`` and ``cq_order`` are left
+Planted faults show that the checks can fail. Each was applied to a copy of
+``rtl/`` and run once by hand. With ``slot_open`` also asserted in
+``S_ISSUE``, ``open_verified`` is no longer proved. Without the
+``(x & y & z)`` term of a group's tester, ``layer_quiet_65`` fails at step 2.
+With the carry input of lkb_mmqadd dropped, ``qadd_agree`` fails, and without
+the end-around carry of lkb_res_add, ``res_add`` fails. With the settle count
+of lkb_res_check at 5 instead of 6, ``res_settle`` fails. On a copy of
+lkb_regs without the full check on submission, ``jq_response`` fails, and
+with the FIFO head read one entry late ``jq_order`` and ``cq_order`` are left
 undecided, which ``make formal`` reports as a failure.

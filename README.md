@@ -93,8 +93,12 @@ Fault campaigns, outside CI with a small sample of each in CI:
   (`doc/verification.rst`).
 
 Not built yet: line and branch coverage, layout and the gate-level check.
-SymbiYosys proofs cover the job queue, release gating and one mutant's
-equivalence only (`make formal`, outside CI).
+SymbiYosys proves the job queue, release gating without a depth bound
+(the retry of one chain included), the checker lemmas of the PE trees and
+the residue arithmetic, and one mutant's equivalence (`make formal`, outside
+CI). `make formal-ci` runs the release gating and the faster lemmas and is
+not yet part of `make ci`. The composition of the lemmas into the end check
+is argued in `doc/verification.rst`, not proved.
 
 ## Measured results
 
