@@ -19,6 +19,7 @@ pe_res_words kind
 pe_res_delta kind
 pe_res_pass kind
 pe_res_fix kind
+pe_res_reduce kind
 
 [options]
 mode prove
@@ -50,6 +51,7 @@ pe_res_words: read_slang -DFORMAL -DFV_SEL=1 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv
 pe_res_delta: read_slang -DFORMAL -DFV_SEL=2 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
 pe_res_pass: read_slang -DFORMAL -DFV_SEL=3 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
 pe_res_fix: read_slang -DFORMAL -DFV_SEL=4 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_reduce: read_slang -DFORMAL -DFV_SEL=5 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
 prep
 
 [files]

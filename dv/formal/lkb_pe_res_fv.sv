@@ -30,7 +30,8 @@ module lkb_pe_res_fv (
     input logic                   fix_n_take,
     input logic                   fix_last,
     input logic                   fix_out_valid,
-    input logic                   fix_check
+    input logic                   fix_check,
+    input logic [           35:0] probe
 );
 
   logic init_reg = 1'b1;
@@ -120,7 +121,8 @@ module lkb_pe_res_props (
     input logic [31:0] fix_out_total,
     input logic [31:0] fix_total,
     input logic        pass_error,
-    input logic        fix_error
+    input logic        fix_error,
+    input logic [35:0] probe
 );
 
 `ifdef FV_SEL
@@ -131,8 +133,16 @@ module lkb_pe_res_props (
 
   localparam logic [35:0] M = 36'd65535;
 
+  // Reduction modulo 2^16-1 by folding 16-bit digits, canonical in 0 to 2^16-2. Task
+  // pe_res_reduce proves it equal to the remainder.
   function automatic logic [35:0] md(input logic [35:0] x);
-    md = x % M;
+    logic [17:0] f1;
+    logic [16:0] f2;
+    logic [15:0] f3;
+    f1 = {2'd0, x[15:0]} + {2'd0, x[31:16]} + {14'd0, x[35:32]};
+    f2 = {1'b0, f1[15:0]} + {15'd0, f1[17:16]};
+    f3 = f2[15:0] + {15'd0, f2[16]};
+    md = (f3 == 16'hffff) ? 36'd0 : {20'd0, f3};
   endfunction
 
   // Value of a carry-save residue pair and of a word
@@ -301,6 +311,7 @@ module lkb_pe_res_props (
       if (Sel == 0 || Sel == 2) f_pe_res_delta : assert (delta_ok);
       if (Sel == 0 || Sel == 3) f_pe_res_pass : assert (pass_ok);
       if (Sel == 0 || Sel == 4) f_pe_res_fix : assert (fix_ok);
+      if (Sel == 0 || Sel == 5) f_pe_res_reduce : assert (md(probe) == (probe % M));
     end
   end
 
@@ -352,5 +363,6 @@ bind lkb_mmpe_res lkb_pe_res_props u_props (
     .fix_out_total(fix_out_total),
     .fix_total    (fix_total),
     .pass_error   (pass_error),
-    .fix_error    (fix_error)
+    .fix_error    (fix_error),
+    .probe        (lkb_pe_res_fv.probe)
 );
