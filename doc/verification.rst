@@ -549,13 +549,12 @@ not built yet, or a weakness found by a probe or by reasoning.
   partition from reset did not finish in 20 minutes. The proof that the row
   changes no output of lkb_seq_step (``make formal``, ``seq_eqv``) rests on a
   hand-written invariant and is not part of CI.
-- In the last run, ``reach_verify``, ``pe_res_words``, ``pe_res_pass`` and
-  ``pe_res_fix`` had not finished when they were stopped, after 30 to 50
-  minutes on the loaded machine, so ``make formal`` fails until a run
-  decides them. ``pe_res_pass`` was proved in 592 s before its harness
-  replaced the remainder by the folding reduction of ``pe_res_reduce``, and
-  ``reach_verify`` had searched 23 steps of the about 45 that a failed
-  MONTMUL verification needs. ``make formal-ci`` does not include them.
+- In the last run, ``pe_res_words`` and ``pe_res_fix`` were stopped
+  undecided at the 30-minute limit of the run on the loaded machine, and
+  ``reach_verify`` was stopped after about 50 minutes, having searched 23
+  steps of the about 45 that a failed MONTMUL verification needs. ``make
+  formal`` fails until a run decides them. ``make formal-ci`` does not
+  include them.
 - Checker soundness is proved lemma by lemma (``make formal``,
   ``checkers.sby``). The composition into the end check, the parities of the
   partial-product rows and the six-stage depth of lkb_res_check's left side
@@ -806,7 +805,7 @@ Task                     Engine             Depth        Result               Ru
 ``res_decide``           smtbmc bitwuzla    unbounded    proved               716 s
 ``pe_res_words``         smtbmc bitwuzla    -            not finished         -
 ``pe_res_delta``         smtbmc bitwuzla    unbounded    proved               37 s
-``pe_res_pass``          smtbmc bitwuzla    -            not finished         -
+``pe_res_pass``          smtbmc bitwuzla    unbounded    proved               1402 s
 ``pe_res_fix``           smtbmc bitwuzla    -            not finished         -
 ``pe_res_reduce``        smtbmc bitwuzla    unbounded    proved               377 s
 =======================  =================  ===========  ===================  =========
