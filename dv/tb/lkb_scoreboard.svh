@@ -37,6 +37,9 @@ class lkb_scoreboard;
                       job.status,
                       job.describe()
                       ));
+`ifdef LKB_COVERAGE
+    lkb_coverage::get().sample_job(job);
+`endif
     slot_open[job.io_slot] = job.status == `LKB_STAT_OK;
     slot_job[job.io_slot]  = job;
 

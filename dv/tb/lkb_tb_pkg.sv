@@ -61,6 +61,9 @@ package lkb_tb_pkg;
   `include "lkb_axi_agent.svh"
   `include "lkb_job.svh"
   `include "lkb_model.svh"
+`ifdef LKB_COVERAGE
+  `include "lkb_coverage.svh"
+`endif
   `include "lkb_scoreboard.svh"
   `include "lkb_env.svh"
   `include "lkb_tests.svh"

@@ -160,5 +160,9 @@ module lkb_tb_top;
     $finish;
   end
 
+`ifdef LKB_COVERAGE
+  `include "lkb_cov_monitor.svh"
+`endif
+
   final lkb_report::summary();
 endmodule
