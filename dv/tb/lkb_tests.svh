@@ -1004,6 +1004,111 @@ class lkb_tests;
     env.check_clean("detect_fadd");
   endtask
 
+  // Accesses across the end of a zeroize sweep and of a lock sweep. A window
+  // read presented while the sweep runs waits for READY, is taken when the
+  // sweep ends and returns the swept input words. AXI4-Lite reads run back to
+  // back meanwhile, so that both ports see the cycles around each event.
+
+  task read_across_sweep(string what);
+    bit [31:0] status;
+    bit [1:0] status_resp;
+    bit [63:0] data[$];
+    bit [1:0] beat_resp[$];
+    longint unsigned presented;
+    longint unsigned taken;
+    longint unsigned sweep_seen_clear = 0;
+    int polls = 0;
+    bit ok = 1;
+    env.read_reg(`LKB_REG_STATUS, status);
+    lkb_report::check(status[1], $sformatf(
+                      "%s: SWEEP clear right after it (STATUS 0x%08x)", what, status));
+    presented = env.ctl.cycle;
+    fork
+      begin
+        env.axi.read_burst(16'(4 * lkb_env::io_base(0)), 2, data, beat_resp);
+        taken = env.ctl.cycle;
+      end
+      begin
+        do begin
+          env.reg_read(`LKB_REG_STATUS, status, status_resp);
+          polls++;
+        end while (status[1] && polls < 5000);
+        sweep_seen_clear = env.ctl.cycle;
+      end
+    join
+    foreach (data[i]) if (data[i] != 0 || beat_resp[i] != RESP_OKAY) ok = 0;
+    lkb_report::check(
+        ok && data.size() == 2, $sformatf(
+        "%s: window read held over the sweep did not return zero input words (OKAY)", what));
+    lkb_report::check(!status[1] && taken > presented + 100 && taken <= sweep_seen_clear + 8,
+                      $sformatf(
+                      "%s: window read presented at cycle %0d taken at %0d, SWEEP seen clear at %0d",
+                      what,
+                      presented,
+                      taken,
+                      sweep_seen_clear
+                      ));
+  endtask
+
+  task test_first_access();
+    lkb_key long_key = modulus_key(env.max_bits, 32 * env.max_words + 64);
+    lkb_key even = modulus_key(96, 9);
+    lkb_job running;
+    lkb_job bad;
+    bit [31:0] status;
+    bit [1:0] resp;
+    int polls = 0;
+    env.start();
+    env.axi.stall_percent  = 0;
+    env.axil.stall_percent = 0;
+
+    // Zeroize during a job
+    env.load_key(long_key, 0);
+    running = job(`LKB_JOB_MODEXP, long_key, 0, 1);
+    env.model.predict(running);
+    env.load_inputs(running);
+    env.submit_ok(running);
+    wait_busy();
+    env.write_reg(`LKB_REG_CTRL, 1);
+    read_across_sweep("zeroize");
+    env.board.pending[0].exp_status = `LKB_STAT_CANCEL;
+    env.pop_completion();
+    env.board.flush();
+    env.write_reg(`LKB_REG_FLUSH, 32'h8000_0000);
+
+    // Zeroize with no job
+    env.write_reg(`LKB_REG_CTRL, 1);
+    read_across_sweep("zeroize with no job");
+
+    // An abort at a threshold of one locks the engine
+    even.n = lkb_bn_sub(even.n, "1");
+    env.write_reg(`LKB_REG_ABORT_THRESH, 1);
+    env.load_key(even, 1);
+    bad = job(`LKB_JOB_MONTMUL, even, 1, 2);
+    env.model.predict(bad);
+    env.load_inputs(bad);
+    env.submit_ok(bad);
+    do begin
+      env.reg_read(`LKB_REG_STATUS, status, resp);
+      polls++;
+    end while (!status[2] && polls < 100000);
+    lkb_report::check(status[2], $sformatf(
+                      "not locked after an abort at threshold 1 (STATUS 0x%08x)", status));
+    read_across_sweep("lock");
+    env.pop_completion();
+    env.reg_write(`LKB_REG_JOB_SUBMIT, 1, resp);
+    lkb_report::check(resp == RESP_SLVERR, "submit while locked accepted");
+
+    // Reset unlocks, and the engine works again
+    env.axi.stall_percent  = 25;
+    env.axil.stall_percent = 30;
+    env.start();
+    env.expect_reg(`LKB_REG_STATUS, 32'h4, 0, "LOCKED after reset");
+    env.load_key(long_key, 0);
+    env.run_one(job(`LKB_JOB_MONTMUL, long_key, 0, 3));
+    env.check_clean("first access");
+  endtask
+
   task run(string name);
     string reduced[$] = '{"0006", "0064", "0095", "0160", "0256", "0384", "0512"};
     int job_count = 24;
@@ -1022,6 +1127,7 @@ class lkb_tests;
       "irq": test_irq();
       "window": test_window();
       "abort": test_abort();
+      "first_access": test_first_access();
       "rsa1024": test_crt('{"1024"}, 64);
       "crt_full": test_crt('{"1024", "1056", "2080"}, 64);
       "corners_full": test_corners('{"1056"});

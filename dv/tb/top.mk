@@ -13,7 +13,7 @@ TOP_SEED ?= 1
 TOP_DEFS_reduced := +define+LKB_NUM_PE=4 +define+LKB_MAX_WORDS=16
 TOP_DEFS_full :=
 
-TOP_REDUCED_TESTS := model regs crt crt_blind lengths corners random queue zeroize reset irq window abort
+TOP_REDUCED_TESTS := model regs crt crt_blind lengths corners random queue zeroize reset irq window abort first_access
 TOP_FULL_TESTS := mul_target rsa1024 rsa2048
 TOP_PERF_TESTS := rsa2048 rsa4096 rsa2048_retired rsa4096_retired mul_retired crt_full corners_full lengths
 TOP_FAULT_TESTS := transient_precompute transient_exponent transient_verify transient_fix \
