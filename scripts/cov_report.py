@@ -192,6 +192,17 @@ def bin_report(groups, notes_path, out):
             unexplained += 1
             reason = "NO REASON RECORDED"
         lines.append(f"{name}: {reason}")
+    # Holes grouped by their reason, every hole by name, for the documentation
+    grouped = collections.OrderedDict()
+    for name in holes:
+        reason = next((text for pattern, text in notes if fnmatch.fnmatchcase(name, pattern)),
+                      "NO REASON RECORDED")
+        grouped.setdefault(reason, []).append(name)
+    with open(os.path.join(out, "holes.rst"), "w", encoding="utf-8") as handle:
+        for reason, members in grouped.items():
+            short = [name.replace("cg_alarm.x_source_phase_flight.", "").replace("_x_", "/")
+                     for name in members]
+            handle.write(f"- {reason} ({len(members)}): " + ", ".join(f"``{n}``" for n in short) + "\n")
     lines.append("")
     lines.append(f"{len(names)} bins, {len(names) - len(holes)} hit, {len(holes)} holes, "
                  f"{unexplained} holes with no reason recorded")

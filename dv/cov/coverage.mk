@@ -9,7 +9,8 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 # dv/cov/bin/verilator goes first on PATH, so that every Verilator build of the
 # sub-make, including those that call verilator by name, is a coverage build
-COV_MAKE = PATH=$(abspath $(COV_DIR)/bin):$$PATH VERILATOR_REAL=$$(command -v $(VERILATOR)) \
+COV_VERILATOR_REAL := $(shell command -v $(VERILATOR))
+COV_MAKE = PATH=$(abspath $(COV_DIR)/bin):$$PATH VERILATOR_REAL=$(COV_VERILATOR_REAL) \
 	$(MAKE) --no-print-directory -j$(COV_JOBS) VERILATOR=verilator
 
 # The unit tests of make test, with the full-size datapath model only in the full merge
