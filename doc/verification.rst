@@ -80,7 +80,9 @@ Target                         Contents
 ``test-top``                   lkb_top in the reduced build (4 PEs, 16 words): register
                                rules, RSA_CRT with plain and blinded exponents, all
                                lengths, corner cases, random jobs, queue, zeroize,
-                               reset, interrupt, window, aborts and lock. In the full
+                               reset, interrupt, window, aborts and lock, accesses
+                               held across the end of a zeroize and a lock sweep
+                               (``first_access``). In the full
                                build: the 2,048-bit multiplication target, RSA-1024
                                and RSA-2048 signatures.
 ``test-top-fault``             Fault injection at the top level through hierarchical
@@ -412,6 +414,465 @@ stops failing. eqy does not prove the row (``python3 scripts/mutants.py eqy
 --ids 29``), because it partitions the design at the microcode word, which
 differs.
 
+Coverage
+--------
+
+``make coverage`` runs the tests of ``make test``, ``make test-top-fault``
+and ``make test-top-retry`` and every unit test again on coverage models, and
+merges what they reached. ``make coverage-ci`` is its reduced form for CI: it
+leaves out the full-size models (the top level of ``test-top``'s full-size
+runs and ``test-datapath-full``) and runs one seed of the datapath tests. The
+coverage models are built by the ordinary make rules in build folders of
+their own (``build/cov-ci`` and ``build/cov-full``), so they never replace or
+slow the ordinary models. ``dv/cov/coverage.mk`` puts ``dv/cov/bin/verilator``
+first on ``PATH`` for a sub-make with ``BUILD`` set to that folder. The script
+adds ``--coverage-line --coverage-user`` and the define ``LKB_COVERAGE`` to
+every Verilator build, including the unit makefiles that call ``verilator``
+by name, and wraps every built binary so that each run writes its own
+database, ``covdata/<binary>-<test>-<pid>-<time>.dat`` next to the binary.
+``scripts/cov_report.py`` merges all of them with ``verilator_coverage
+--write`` and writes ``lines.txt``, ``bins.txt`` and the tables below into
+the build folder's ``report``. It fails when a run left no database, a line
+of one cannot be parsed or the top-level runs wrote no bins.
+
+Some unit testbenches end with ``exit()``, which skips the coverage write at
+the end of Verilator's ``main``. In coverage builds their exit functions
+(``lkb_dp_exit``, ``lkb_opmem_exit``, and libc's ``exit`` where a testbench
+imports it) are replaced by ``dv/cov/lkb_cov_exit.cpp``, which writes the
+database first. The top-level testbench exits that way only on a failure, so
+a failing run, the known failure ``retry_permanent`` included, adds nothing
+to the merge.
+
+Line coverage
+~~~~~~~~~~~~~
+
+Verilator places a line coverage point on every procedural block and on
+every branch arm (each ``if``, ``else`` and case item, ``default``
+included), and records the source lines that each point covers. Continuous
+assignments and instances carry no point, so a module built only from them
+(lkb_top, lkb_mmqadd, lkb_mmpe_csa_chk, lkb_res_add, lkb_ram_2048x39) has no
+lines to cover. The report merges the points of every instance and every run
+at one place, counts a source line as hit when a point that holds it ran,
+and lists every point that never ran. ``dv/cov/lines.tsv`` gives the reason
+for each, and a point without one is printed as ``NO REASON RECORDED``.
+
+The table gives the result of ``make coverage-ci`` (reduced size), for the
+modules that have lines. Over all of them, 1352 of 1413 (95.7%) lines were hit and
+665 of 684 points. Four modules stay under the aim of 90%: lkb_mmcsa,
+lkb_secded_enc and lkb_secded_dec, whose uncovered lines are all constant functions
+that run at elaboration, and lkb_seq, with 88.8% (71 of 80) of its lines.
+
+====================  =========  =====  =======  ==========  ======
+Module                Lines hit  Lines  Percent  Points hit  Points
+====================  =========  =====  =======  ==========  ======
+lkb_axi_window.v      23         23     100.0%   6           6
+lkb_axil_slave.v      7          7      100.0%   3           3
+lkb_bank.v            9          9      100.0%   2           2
+lkb_elog.v            31         31     100.0%   11          11
+lkb_fadd.v            5          5      100.0%   4           4
+lkb_fadd_core.v       69         69     100.0%   32          32
+lkb_fadd_decode.v     63         63     100.0%   19          19
+lkb_fadd_guard.v      17         17     100.0%   11          11
+lkb_fadd_lane.v       23         23     100.0%   16          16
+lkb_fadd_ninv.v       11         11     100.0%   3           3
+lkb_fadd_out.v        43         46     93.5%    10          11
+lkb_fadd_read.v       6          6      100.0%   2           2
+lkb_fifo.v            7          7      100.0%   4           4
+lkb_fmgr.v            88         88     100.0%   19          19
+lkb_mmarray.v         57         57     100.0%   28          28
+lkb_mmbypass.v        2          2      100.0%   2           2
+lkb_mmcsa.v           1          25     4.0%     1           7
+lkb_mmpe.v            44         44     100.0%   19          19
+lkb_mmpe_acc.v        14         14     100.0%   6           6
+lkb_mmpe_ctl.v        10         10     100.0%   2           2
+lkb_mmpe_ctl_dup.v    8          8      100.0%   4           4
+lkb_mmpe_res.v        44         44     100.0%   14          14
+lkb_mmsched.v         48         49     98.0%    24          25
+lkb_opmem.v           75         75     100.0%   27          27
+lkb_regs.v            67         67     100.0%   45          45
+lkb_res_check.v       32         32     100.0%   14          14
+lkb_res_secded_dec.v  11         11     100.0%   4           4
+lkb_res_secded_enc.v  7          7      100.0%   4           4
+lkb_res_stream.v      8          8      100.0%   6           6
+lkb_res_tags.v        31         31     100.0%   13          13
+lkb_res_vec.v         47         47     100.0%   20          20
+lkb_resid.v           52         52     100.0%   23          23
+lkb_secded_dec.v      0          7      0.0%     0           2
+lkb_secded_enc.v      0          15     0.0%     0           4
+lkb_seq.v             71         80     88.8%    32          35
+lkb_seq_desc.v        71         72     98.6%    58          59
+lkb_seq_exp.v         1          1      100.0%   1           1
+lkb_seq_hold.v        1          1      100.0%   1           1
+lkb_seq_len.v         8          8      100.0%   7           7
+lkb_seq_mirror.v      2          2      100.0%   2           2
+lkb_seq_step.v        70         70     100.0%   21          21
+lkb_seq_twin.v        22         23     95.7%    14          15
+lkb_seq_ucode.v       117        117    100.0%   116         116
+lkb_seq_win.v         8          8      100.0%   8           8
+lkb_sweep.v           21         21     100.0%   7           7
+====================  =========  =====  =======  ==========  ======
+
+The uncovered points and their reasons:
+
+- ``lkb_fadd_out.v:326`` (elsif): Missing test: no test makes two pending
+  lkb_fadd writes clash, which only a fault in the write path can do. Not
+  written.
+- ``lkb_mmcsa.v:27`` (block): Constant function, called only for localparams
+  at elaboration, so it never runs in simulation.
+- ``lkb_mmcsa.v:34`` (block): Loop of the same constant function (count_at).
+- ``lkb_mmcsa.v:41`` (block): Constant function, called only for localparams
+  at elaboration, so it never runs in simulation.
+- ``lkb_mmcsa.v:48`` (block): Loop of the same constant function
+  (layers_for).
+- ``lkb_mmcsa.v:57`` (block): Constant function, called only for localparams
+  at elaboration, so it never runs in simulation.
+- ``lkb_mmcsa.v:64`` (block): Loop of the same constant function
+  (groups_before).
+- ``lkb_mmsched.v:627`` (case): Unreachable without an upset: state code 3
+  is never assigned, and no test flips state_reg. Missing test (a flip of
+  the schedule state), not written.
+- ``lkb_secded_dec.v:17`` (block): Constant function, called only for
+  localparams at elaboration, so it never runs in simulation.
+- ``lkb_secded_dec.v:24`` (block): Loop of the same constant function
+  (data_position).
+- ``lkb_secded_enc.v:18`` (block): Constant function, called only for the
+  localparam masks at elaboration, so it never runs in simulation.
+- ``lkb_secded_enc.v:25`` (block): Loop of the same constant function
+  (data_position).
+- ``lkb_secded_enc.v:34`` (block): Constant function, called only for the
+  localparam masks at elaboration, so it never runs in simulation.
+- ``lkb_secded_enc.v:40`` (block): Loop of the same constant function
+  (check_mask).
+- ``lkb_seq.v:594`` (elsif): Missing test: a rollback asked for while a
+  failed verification is held, which needs a second alarm between the failed
+  compare and the end of the job. Not written.
+- ``lkb_seq.v:597`` (if): Missing test: a rollback whose checkpoint has lost
+  its parity, which needs a flip of the saved step state before a retry. Not
+  written.
+- ``lkb_seq.v:628`` (elsif): Missing test: a disagreement of the two
+  microcode copies, which needs a flip of the program counter of one copy.
+  No test flips it. Not written.
+- ``lkb_seq_desc.v:130`` (case): Unreachable: slot ids stop at 62 (the K1
+  slot of q), and no operand code resolves to 63.
+- ``lkb_seq_twin.v:140`` (case): Empty default arm: it holds no statement,
+  and no control step with another code reaches it.
+
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+The covergroups are in ``dv/tb/lkb_coverage.svh``, compiled into coverage
+builds only. The scoreboard samples the job bins at every completion with
+status OK. A monitor (``dv/tb/lkb_cov_monitor.svh``, included in
+``lkb_tb_top`` by coverage builds) samples the rest. It watches the two bus
+ports and the unit interfaces that ``design.rst`` names: ``job_start``,
+``job_end``, ``op_issue`` with ``op_desc``, ``op_commit``, ``op_retry`` with
+``retry_one``, ``dp_flush``, ``op_abort``, ``sweep_busy``, ``locked``,
+``zeroize_cmd``, ``retired_mask``, the SEQ_E read port and the alarm inputs
+of lkb_fmgr. Every cross is a plain cross. ``get_coverage()`` returns 0 under
+Verilator and ``binsof`` is ignored, so the report reads the hits of every
+bin from the merged database, and a bin with no hit is printed as a hole.
+
+==================  ===========================================================
+Covergroup          Bins
+==================  ===========================================================
+``cg_job``          Operation by length class (s = 1, 32, 33, 64, 127 and 128
+                    words, other odd s, other even s), by whether NBITS fills
+                    the top word, and by input A (0, 1, N-1, not below N in its
+                    low s words, any other)
+``cg_crt``          p below q, p above q
+``cg_exp``          Operation by exponent length: EBITS against NBITS for
+                    MODEXP, DBITS against PBITS for RSA_CRT, shorter, equal, 1
+                    to 63 bits past, 64 past, more than 64 past (possible when
+                    NBITS is not a multiple of 32, because the limit is 32·s +
+                    64)
+``cg_alarm``        Alarm source by job phase by multiplications in flight
+                    (one or none, two)
+``cg_retired``      Retired PEs at every job end, 0 to 4
+``cg_queue``        Every JOB_SUBMIT response: accepted into an empty queue,
+                    into a partly filled one, into its eighth entry, refused
+                    while full, during the sweep, while locked
+``cg_event``        Zeroize, lock and reset, idle or during a job
+``cg_first``        An access (AWVALID, WVALID or ARVALID) on either port in
+                    the first cycle after reset, after the reset sweep, after a
+                    zeroize command, after the zeroize sweep, in the first
+                    locked cycle and after the lock sweep
+==================  ===========================================================
+
+The monitor takes the phase of the running job from its operations. A job
+starts in precompute. The window loop of MODEXP and RSA_CRT starts with the
+first exponent row returned after the job's first MM, because RSA_CRT reads
+the row of e at its start, before any MM. Garner starts with the first
+operation of RSA_CRT after the loop that is not an MM, and the verification
+with the first MM after Garner's PROD. From ``op_retry`` until the retried
+operation commits, an alarm counts as one in a retry, whatever the phase.
+MONTMUL's alarms all count as precompute, because its one MM is not told
+apart from the MMs of its setup. The queue level is counted by the monitor
+from accepted submissions and job starts, and it is zero during a sweep.
+
+The hits of ``make coverage-ci``, summed over every run, follow. In the
+alarm table each cell gives the hits with one or no multiplication in
+flight, then with two. A zero is a hole, and every hole is listed with its
+reason below. The monitor that was run differs from the committed one in one
+point: it counted a lock or a zeroize in the cycle that ends the running job
+as one during the job. The four locks seen count in ``lock_x_in_job`` for
+that reason, while the specification has the engine lock only after the
+aborted job has completed. Whether those locks came in the same cycle as the
+end of the job or before it was not checked.
+
+==========  =======  ======  =======
+Length      montmul  modexp  rsa_crt
+==========  =======  ======  =======
+words_1     6        9       4
+words_32    0        0       0
+words_33    0        0       0
+words_64    0        0       0
+words_127   0        0       0
+words_128   0        0       0
+other_odd   14       8       13
+other_even  18       105     102
+==========  =======  ======  =======
+
+===========  =======  ======  =======
+Input        montmul  modexp  rsa_crt
+===========  =======  ======  =======
+zero         3        1       3
+one          1        2       3
+n_minus_1    1        4       3
+not_below_n  0        62      6
+other        33       53      104
+===========  =======  ======  =======
+
+============  ======  =======
+Exponent      modexp  rsa_crt
+============  ======  =======
+shorter       113     0
+same          0       90
+past_1_to_63  3       0
+past_64       3       29
+past_over_64  3       0
+============  ======  =======
+
+=======  ==========  ==============  ======  ============  =====
+Source   precompute  exponentiation  garner  verification  retry
+=======  ==========  ==============  ======  ============  =====
+pe_csa   0/0         1/23            0/0     3/0           0/6
+pe_reg   7/0         3/34            0/0     4/0           7/14
+pe_qadd  0/0         0/0             0/0     0/0           0/0
+pe_pass  1/0         14/11           0/0     0/0           1/6
+ring     0/0         0/2             0/0     0/0           0/0
+feed     0/0         0/2             0/0     0/0           0/0
+fixbus   2/0         1/4             0/0     0/0           4/0
+fadd     13/0        20/0            6/0     0/0           20/0
+res_mul  0/0         1/27            0/0     0/0           0/6
+res_tag  0/0         8/4             0/0     2/0           24/0
+res_ctx  0/0         0/0             0/0     0/0           0/0
+seq      3/0         17/7            0/0     0/0           6/2
+ecc      0/0         0/2             0/0     0/0           0/0
+arr_ctl  0/0         8/2             0/0     0/0           0/0
+verify   0/0         0/0             0/0     2/0           0/0
+=======  ==========  ==============  ======  ============  =====
+
+==============================================  ====
+Bin                                             Hits
+==============================================  ====
+cg_crt.cp_pq.p_above_q                          99
+cg_crt.cp_pq.p_below_q                          20
+cg_event.cp_during.idle                         10
+cg_event.cp_during.in_job                       8
+cg_event.cp_kind.lock                           4
+cg_event.cp_kind.reset                          10
+cg_event.cp_kind.zeroize                        4
+cg_event.x_kind_during.lock_x_idle              0
+cg_event.x_kind_during.lock_x_in_job            4
+cg_event.x_kind_during.reset_x_idle             8
+cg_event.x_kind_during.reset_x_in_job           2
+cg_event.x_kind_during.zeroize_x_idle           2
+cg_event.x_kind_during.zeroize_x_in_job         2
+cg_first.cp_after.lock                          1
+cg_first.cp_after.lock_sweep_end                4
+cg_first.cp_after.reset_release                 57
+cg_first.cp_after.reset_sweep_end               9
+cg_first.cp_after.zeroize_command               0
+cg_first.cp_after.zeroize_sweep_end             5
+cg_first.cp_port.axi                            8
+cg_first.cp_port.axil                           68
+cg_first.x_after_port.lock_sweep_end_x_axi      3
+cg_first.x_after_port.lock_sweep_end_x_axil     1
+cg_first.x_after_port.lock_x_axi                0
+cg_first.x_after_port.lock_x_axil               1
+cg_first.x_after_port.reset_release_x_axi       1
+cg_first.x_after_port.reset_release_x_axil      56
+cg_first.x_after_port.reset_sweep_end_x_axi     1
+cg_first.x_after_port.reset_sweep_end_x_axil    8
+cg_first.x_after_port.zeroize_command_x_axi     0
+cg_first.x_after_port.zeroize_command_x_axil    0
+cg_first.x_after_port.zeroize_sweep_end_x_axi   3
+cg_first.x_after_port.zeroize_sweep_end_x_axil  2
+cg_queue.cp_submit.fills_last                   2
+cg_queue.cp_submit.refused_full                 3
+cg_queue.cp_submit.refused_locked               5
+cg_queue.cp_submit.refused_sweep                681
+cg_queue.cp_submit.to_empty                     297
+cg_queue.cp_submit.to_partial                   33
+cg_retired.cp_retired.none                      301
+cg_retired.cp_retired.pe_1                      17
+cg_retired.cp_retired.pe_2                      2
+cg_retired.cp_retired.pe_3                      0
+cg_retired.cp_retired.pe_4                      0
+==============================================  ====
+
+Which runs reach which bins
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The reduced build has MAX_WORDS 16 and 4 PEs, so ``make coverage-ci``
+reaches the length classes of 1 word and the other odd and even lengths up
+to 16 words, and no class from 32 words up. Of the full-size runs that
+``make coverage`` adds, ``mul_target`` runs MONTMUL at 32, 64 and 128 words,
+``rsa1024`` RSA_CRT at 32 words and ``rsa2048`` RSA_CRT at 64 words. The
+classes of 33 and 127 words, MODEXP from 32 words up and RSA_CRT at 128
+words are run only by ``test-top-perf`` (``lengths``, ``corners_full``,
+``crt_full`` and ``rsa4096``), which ``make coverage`` does not run, so they
+stay holes there as well. The alarm, retirement and first-cycle bins are
+reached by the fault and retry tests, which run in the reduced build only.
+
+The holes, grouped by reason (alarm bins as source/phase/flight):
+
+- Missing test: no fault test raises an alarm of this kind. Not written.
+  (2): ``cg_alarm.cp_source.pe_qadd``, ``cg_alarm.cp_source.res_ctx``
+- Missing test: no fault test raises this source in this phase with this
+  number of multiplications in flight. Not written. (72):
+  ``arr_ctl/garner/one``, ``arr_ctl/precompute/one``,
+  ``arr_ctl/precompute/two``, ``arr_ctl/retry/one``, ``arr_ctl/retry/two``,
+  ``arr_ctl/verification/one``, ``ecc/exponentiation/one``,
+  ``ecc/garner/one``, ``ecc/precompute/one``, ``ecc/precompute/two``,
+  ``ecc/retry/one``, ``ecc/retry/two``, ``ecc/verification/one``,
+  ``fadd/exponentiation/two``, ``fadd/precompute/two``, ``fadd/retry/two``,
+  ``fadd/verification/one``, ``feed/exponentiation/one``,
+  ``feed/garner/one``, ``feed/precompute/one``, ``feed/precompute/two``,
+  ``feed/retry/one``, ``feed/retry/two``, ``feed/verification/one``,
+  ``fixbus/garner/one``, ``fixbus/precompute/two``, ``fixbus/retry/two``,
+  ``fixbus/verification/one``, ``pe_csa/garner/one``,
+  ``pe_csa/precompute/one``, ``pe_csa/precompute/two``,
+  ``pe_csa/retry/one``, ``pe_pass/garner/one``, ``pe_pass/precompute/two``,
+  ``pe_pass/verification/one``, ``pe_qadd/exponentiation/one``,
+  ``pe_qadd/exponentiation/two``, ``pe_qadd/garner/one``,
+  ``pe_qadd/precompute/one``, ``pe_qadd/precompute/two``,
+  ``pe_qadd/retry/one``, ``pe_qadd/retry/two``,
+  ``pe_qadd/verification/one``, ``pe_reg/garner/one``,
+  ``pe_reg/precompute/two``, ``res_ctx/exponentiation/one``,
+  ``res_ctx/exponentiation/two``, ``res_ctx/garner/one``,
+  ``res_ctx/precompute/one``, ``res_ctx/precompute/two``,
+  ``res_ctx/retry/one``, ``res_ctx/retry/two``,
+  ``res_ctx/verification/one``, ``res_mul/garner/one``,
+  ``res_mul/precompute/one``, ``res_mul/precompute/two``,
+  ``res_mul/retry/one``, ``res_mul/verification/one``,
+  ``res_tag/garner/one``, ``res_tag/precompute/one``,
+  ``res_tag/precompute/two``, ``res_tag/retry/two``,
+  ``ring/exponentiation/one``, ``ring/garner/one``, ``ring/precompute/one``,
+  ``ring/precompute/two``, ``ring/retry/one``, ``ring/retry/two``,
+  ``ring/verification/one``, ``seq/garner/one``, ``seq/precompute/two``,
+  ``seq/verification/one``
+- Unreachable by design: Garner issues its vector operations and PROD with
+  nothing in flight, and its one MM has no partner. (14):
+  ``arr_ctl/garner/two``, ``ecc/garner/two``, ``fadd/garner/two``,
+  ``feed/garner/two``, ``fixbus/garner/two``, ``pe_csa/garner/two``,
+  ``pe_pass/garner/two``, ``pe_qadd/garner/two``, ``pe_reg/garner/two``,
+  ``res_ctx/garner/two``, ``res_mul/garner/two``, ``res_tag/garner/two``,
+  ``ring/garner/two``, ``seq/garner/two``
+- Unreachable by design: the verification is one exponentiation in context N
+  on chain 0, so one MM at most is in flight. (14):
+  ``arr_ctl/verification/two``, ``ecc/verification/two``,
+  ``fadd/verification/two``, ``feed/verification/two``,
+  ``fixbus/verification/two``, ``pe_csa/verification/two``,
+  ``pe_pass/verification/two``, ``pe_qadd/verification/two``,
+  ``pe_reg/verification/two``, ``res_ctx/verification/two``,
+  ``res_mul/verification/two``, ``res_tag/verification/two``,
+  ``ring/verification/two``, ``seq/verification/two``
+- Unreachable by design: VERIFY comes only from the compare at the end of
+  the verification, a vector operation that issues with nothing else in
+  flight and is never retried. (9): ``verify/exponentiation/one``,
+  ``verify/exponentiation/two``, ``verify/garner/one``,
+  ``verify/garner/two``, ``verify/precompute/one``,
+  ``verify/precompute/two``, ``verify/retry/one``, ``verify/retry/two``,
+  ``verify/verification/two``
+- Not counted by the monitor that was run: it took a lock in the cycle that
+  ends the aborted job as one during the job, so the four locks seen count
+  in lock_x_in_job. The committed monitor counts that cycle as idle, and it
+  has not been run. (1): ``cg_event.x_kind_during.lock/idle``
+- Missing test: no MODEXP job has an exponent of exactly NBITS bits. Not
+  written. (1): ``cg_exp.x_op_elen.modexp/same``
+- Missing test: RSA_CRT jobs are blinded by 0 or 64 bits only. Not written.
+  (1): ``cg_exp.x_op_elen.rsa_crt/past_1_to_63``
+- Unreachable by specification: DBITS is at most PBITS + 64. (1):
+  ``cg_exp.x_op_elen.rsa_crt/past_over_64``
+- Missing test: every RSA_CRT job gives DBITS = PBITS or more, although the
+  specification allows a shorter DBITS when dp and dq are shorter than p.
+  Not written. (1): ``cg_exp.x_op_elen.rsa_crt/shorter``
+- See the two zeroize_command bins of x_after_port. (1):
+  ``cg_first.cp_after.zeroize_command``
+- Missing test: the first locked cycle is not known to the testbench in
+  advance, and the back-to-back STATUS reads of first_access did not fall on
+  it. Not written. (1): ``cg_first.x_after_port.lock/axi``
+- Missing test: the window takes a read or write at once when it is idle, so
+  an access held into the cycle after the command needs a burst still
+  running in front of it, and no test arranges one. Not written. (1):
+  ``cg_first.x_after_port.zeroize_command/axi``
+- Missing test: the register agent's next access follows the write response,
+  and the response comes later than the cycle after the command. Not
+  written. (1): ``cg_first.x_after_port.zeroize_command/axil``
+- Full size only, and no run of make coverage has it. Missing test in make
+  coverage: test-top-perf, outside it, runs MODEXP at 128 words, RSA_CRT at
+  33 and 128 words and corners at 127 words, and no test runs MODEXP at 32
+  or 64 words. (12): ``cg_job.cp_len.words_127``,
+  ``cg_job.cp_len.words_33``, ``cg_job.x_op_len.modexp/words_127``,
+  ``cg_job.x_op_len.modexp/words_128``, ``cg_job.x_op_len.modexp/words_32``,
+  ``cg_job.x_op_len.modexp/words_33``, ``cg_job.x_op_len.modexp/words_64``,
+  ``cg_job.x_op_len.montmul/words_127``,
+  ``cg_job.x_op_len.montmul/words_33``,
+  ``cg_job.x_op_len.rsa_crt/words_127``,
+  ``cg_job.x_op_len.rsa_crt/words_128``,
+  ``cg_job.x_op_len.rsa_crt/words_33``
+- Full size only: the reduced build has MAX_WORDS 16. In make coverage,
+  mul_target reaches it. (4): ``cg_job.cp_len.words_128``,
+  ``cg_job.x_op_len.montmul/words_128``,
+  ``cg_job.x_op_len.montmul/words_32``, ``cg_job.x_op_len.montmul/words_64``
+- Full size only: the reduced build has MAX_WORDS 16. In make coverage,
+  mul_target and rsa1024 reach it. (1): ``cg_job.cp_len.words_32``
+- Full size only: the reduced build has MAX_WORDS 16. In make coverage,
+  mul_target and rsa2048 reach it. (1): ``cg_job.cp_len.words_64``
+- Unreachable by specification: MONTMUL takes A and B below N. (1):
+  ``cg_job.x_op_input.montmul/not_below_n``
+- Full size only: the reduced build has MAX_WORDS 16. In make coverage,
+  rsa1024 reaches it. (1): ``cg_job.x_op_len.rsa_crt/words_32``
+- Full size only: the reduced build has MAX_WORDS 16. In make coverage,
+  rsa2048 reaches it. (1): ``cg_job.x_op_len.rsa_crt/words_64``
+- Missing test: the fault tests retire at most two PEs, and the full-size
+  model, where more PEs can go, has no fault injector. Not written. (1):
+  ``cg_retired.cp_retired.pe_3``
+- Missing test: as for three PEs. In the reduced build four retired PEs
+  would leave none active. Not written. (1): ``cg_retired.cp_retired.pe_4``
+
+Run time
+~~~~~~~~
+
+The figures below come from the run of ``make coverage-ci``'s targets in
+``build/cov-ci``, made in parts, one build at a time on three cores of a
+machine shared with other work (load average 30 to 46), so they are not the
+CI figure. The top-level coverage model took 7 to 13 minutes to build, the
+datapath model about 3 minutes and each of the other unit models 1 to 2
+minutes. The unit runs took 4.5 minutes three at a time, and the 63
+top-level runs took about 40 minutes three at a time. ``make coverage-ci`` has not been
+timed in one piece on eight cores, so its aim of a few minutes in CI is not
+shown, and the builds alone suggest that it will take longer.
+``make coverage`` has not been run: it adds the full-size top-level model and
+the flat full-size datapath model, whose ordinary build is already the
+longest in CI.
+
+The line numbers above are those of the RTL that was measured. A change to
+a module moves them, and the report then prints a note for every reason
+that no longer names an uncovered point, and ``NO REASON RECORDED`` for
+every new one.
+
 Known issues
 ------------
 
@@ -553,9 +1014,20 @@ not built yet, or a weakness found by a probe or by reasoning.
   cannot reach into, so it has no fault injector and the fault tests run in
   the reduced build. The full-size datapath model stays flat for the same
   reason and is the longest build in CI.
-- Not built yet: line and branch coverage, the layout (``make pnr``) and the
-  gate-level check from X. SymbiYosys proofs cover the job queues, release
-  gating and the equivalence of mutant row 29 only.
+- ``make coverage-ci`` was run in parts on three loaded cores and has not
+  been timed in one piece on eight, and ``make coverage`` (full size) has not
+  been run. The monitor's last fix, which counts a lock or zeroize in the
+  cycle that ends the job as idle, has not been run either (see Coverage).
+- Line coverage points with a missing test, not written: three recovery
+  paths of lkb_seq (a rollback while a failed verification is held, a
+  rollback from a checkpoint with bad parity, a microcode copy mismatch), a
+  flip of lkb_mmsched's state to its unused code, and a clash of two pending
+  lkb_fadd writes. The functional holes marked "Missing test" under Coverage
+  have no test either. The known failure ``retry_permanent`` writes no
+  coverage database.
+- Not built yet: the layout (``make pnr``) and the gate-level check from X.
+  SymbiYosys proofs cover the job queues, release gating and the equivalence
+  of mutant row 29 only.
 
 Formal
 ------

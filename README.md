@@ -92,7 +92,12 @@ Fault campaigns, outside CI with a small sample of each in CI:
   kyupy. Both meet the 99% target, lkb_fadd on a sample of its faults
   (`doc/verification.rst`).
 
-Not built yet: line and branch coverage, layout and the gate-level check.
+`make coverage-ci` measures line coverage of every RTL module and the
+functional coverage bins at the reduced size, with every uncovered line and
+every hole listed in `doc/verification.rst`. The full-size merge,
+`make coverage`, is defined but has not been run yet.
+
+Not built yet: layout and the gate-level check.
 SymbiYosys proofs cover the job queue, release gating and one mutant's
 equivalence only (`make formal`, outside CI).
 
