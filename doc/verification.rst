@@ -432,8 +432,10 @@ by name, and wraps every built binary so that each run writes its own
 database, ``covdata/<binary>-<test>-<pid>-<time>.dat`` next to the binary.
 ``scripts/cov_report.py`` merges all of them with ``verilator_coverage
 --write`` and writes ``lines.txt``, ``bins.txt`` and the tables below into
-the build folder's ``report``. It fails when a run left no database, a line
-of one cannot be parsed or the top-level runs wrote no bins.
+the build folder's ``report``. It fails when there is no database at all,
+when a line of one cannot be parsed or when the top-level runs wrote no bins.
+A single run that leaves no database is not detected, and its coverage is
+simply missing from the merge.
 
 Some unit testbenches end with ``exit()``, which skips the coverage write at
 the end of Verilator's ``main``. In coverage builds their exit functions
@@ -564,10 +566,10 @@ The covergroups are in ``dv/tb/lkb_coverage.svh``, compiled into coverage
 builds only. The scoreboard samples the job bins at every completion with
 status OK. A monitor (``dv/tb/lkb_cov_monitor.svh``, included in
 ``lkb_tb_top`` by coverage builds) samples the rest. It watches the two bus
-ports and the unit interfaces that ``design.rst`` names: ``job_start``,
+ports and the unit interfaces that ``design.rst`` describes: ``job_start``,
 ``job_end``, ``op_issue`` with ``op_desc``, ``op_commit``, ``op_retry`` with
-``retry_one``, ``dp_flush``, ``op_abort``, ``sweep_busy``, ``locked``,
-``zeroize_cmd``, ``retired_mask``, the SEQ_E read port and the alarm inputs
+``retry_one``, ``dp_flush``, ``op_abort``, ``sweep_busy``, the lock and the
+zeroize command, ``retired_mask``, the SEQ_E read port and the alarm inputs
 of lkb_fmgr. Every cross is a plain cross. ``get_coverage()`` returns 0 under
 Verilator and ``binsof`` is ignored, so the report reads the hits of every
 bin from the merged database, and a bin with no hit is printed as a hole.
@@ -628,8 +630,8 @@ words_33    0        0       0
 words_64    0        0       0
 words_127   0        0       0
 words_128   0        0       0
-other_odd   14       8       13
-other_even  18       105     102
+other_odd   14       9       58
+other_even  18       105     194
 ==========  =======  ======  =======
 
 ===========  =======  ======  =======
@@ -639,14 +641,14 @@ zero         3        1       3
 one          1        2       3
 n_minus_1    1        4       3
 not_below_n  0        62      6
-other        33       53      104
+other        33       54      241
 ===========  =======  ======  =======
 
 ============  ======  =======
 Exponent      modexp  rsa_crt
 ============  ======  =======
-shorter       113     0
-same          0       90
+shorter       114     0
+same          0       227
 past_1_to_63  3       0
 past_64       3       29
 past_over_64  3       0
@@ -656,54 +658,54 @@ past_over_64  3       0
 Source   precompute  exponentiation  garner  verification  retry
 =======  ==========  ==============  ======  ============  =====
 pe_csa   0/0         1/23            0/0     3/0           0/6
-pe_reg   7/0         3/34            0/0     4/0           7/14
+pe_reg   14/12       3/88            0/0     4/0           13/74
 pe_qadd  0/0         0/0             0/0     0/0           0/0
-pe_pass  1/0         14/11           0/0     0/0           1/6
+pe_pass  1/0         14/12           0/0     0/0           1/6
 ring     0/0         0/2             0/0     0/0           0/0
 feed     0/0         0/2             0/0     0/0           0/0
-fixbus   2/0         1/4             0/0     0/0           4/0
-fadd     13/0        20/0            6/0     0/0           20/0
-res_mul  0/0         1/27            0/0     0/0           0/6
-res_tag  0/0         8/4             0/0     2/0           24/0
+fixbus   2/2         1/5             2/0     0/0           8/0
+fadd     132/4       21/4            74/0    7/0           272/0
+res_mul  4/0         1/30            0/0     0/0           2/6
+res_tag  6/0         8/5             0/0     3/0           48/2
 res_ctx  0/0         0/0             0/0     0/0           0/0
-seq      3/0         17/7            0/0     0/0           6/2
+seq      11/1        19/12           0/0     8/0           12/2
 ecc      0/0         0/2             0/0     0/0           0/0
-arr_ctl  0/0         8/2             0/0     0/0           0/0
-verify   0/0         0/0             0/0     2/0           0/0
+arr_ctl  2/0         8/2             0/0     2/0           0/0
+verify   0/0         0/0             0/0     7/0           0/0
 =======  ==========  ==============  ======  ============  =====
 
 ==============================================  ====
 Bin                                             Hits
 ==============================================  ====
-cg_crt.cp_pq.p_above_q                          99
-cg_crt.cp_pq.p_below_q                          20
-cg_event.cp_during.idle                         10
+cg_crt.cp_pq.p_above_q                          199
+cg_crt.cp_pq.p_below_q                          57
+cg_event.cp_during.idle                         167
 cg_event.cp_during.in_job                       8
 cg_event.cp_kind.lock                           4
-cg_event.cp_kind.reset                          10
+cg_event.cp_kind.reset                          167
 cg_event.cp_kind.zeroize                        4
 cg_event.x_kind_during.lock_x_idle              0
 cg_event.x_kind_during.lock_x_in_job            4
-cg_event.x_kind_during.reset_x_idle             8
+cg_event.x_kind_during.reset_x_idle             165
 cg_event.x_kind_during.reset_x_in_job           2
 cg_event.x_kind_during.zeroize_x_idle           2
 cg_event.x_kind_during.zeroize_x_in_job         2
 cg_first.cp_after.lock                          1
 cg_first.cp_after.lock_sweep_end                4
-cg_first.cp_after.reset_release                 57
-cg_first.cp_after.reset_sweep_end               9
+cg_first.cp_after.reset_release                 61
+cg_first.cp_after.reset_sweep_end               62
 cg_first.cp_after.zeroize_command               0
 cg_first.cp_after.zeroize_sweep_end             5
 cg_first.cp_port.axi                            8
-cg_first.cp_port.axil                           68
+cg_first.cp_port.axil                           125
 cg_first.x_after_port.lock_sweep_end_x_axi      3
 cg_first.x_after_port.lock_sweep_end_x_axil     1
 cg_first.x_after_port.lock_x_axi                0
 cg_first.x_after_port.lock_x_axil               1
 cg_first.x_after_port.reset_release_x_axi       1
-cg_first.x_after_port.reset_release_x_axil      56
+cg_first.x_after_port.reset_release_x_axil      60
 cg_first.x_after_port.reset_sweep_end_x_axi     1
-cg_first.x_after_port.reset_sweep_end_x_axil    8
+cg_first.x_after_port.reset_sweep_end_x_axil    61
 cg_first.x_after_port.zeroize_command_x_axi     0
 cg_first.x_after_port.zeroize_command_x_axil    0
 cg_first.x_after_port.zeroize_sweep_end_x_axi   3
@@ -712,10 +714,10 @@ cg_queue.cp_submit.fills_last                   2
 cg_queue.cp_submit.refused_full                 3
 cg_queue.cp_submit.refused_locked               5
 cg_queue.cp_submit.refused_sweep                681
-cg_queue.cp_submit.to_empty                     297
+cg_queue.cp_submit.to_empty                     464
 cg_queue.cp_submit.to_partial                   33
-cg_retired.cp_retired.none                      301
-cg_retired.cp_retired.pe_1                      17
+cg_retired.cp_retired.none                      460
+cg_retired.cp_retired.pe_1                      25
 cg_retired.cp_retired.pe_2                      2
 cg_retired.cp_retired.pe_3                      0
 cg_retired.cp_retired.pe_4                      0
@@ -740,17 +742,14 @@ The holes, grouped by reason (alarm bins as source/phase/flight):
 - Missing test: no fault test raises an alarm of this kind. Not written.
   (2): ``cg_alarm.cp_source.pe_qadd``, ``cg_alarm.cp_source.res_ctx``
 - Missing test: no fault test raises this source in this phase with this
-  number of multiplications in flight. Not written. (72):
-  ``arr_ctl/garner/one``, ``arr_ctl/precompute/one``,
-  ``arr_ctl/precompute/two``, ``arr_ctl/retry/one``, ``arr_ctl/retry/two``,
-  ``arr_ctl/verification/one``, ``ecc/exponentiation/one``,
-  ``ecc/garner/one``, ``ecc/precompute/one``, ``ecc/precompute/two``,
-  ``ecc/retry/one``, ``ecc/retry/two``, ``ecc/verification/one``,
-  ``fadd/exponentiation/two``, ``fadd/precompute/two``, ``fadd/retry/two``,
-  ``fadd/verification/one``, ``feed/exponentiation/one``,
-  ``feed/garner/one``, ``feed/precompute/one``, ``feed/precompute/two``,
-  ``feed/retry/one``, ``feed/retry/two``, ``feed/verification/one``,
-  ``fixbus/garner/one``, ``fixbus/precompute/two``, ``fixbus/retry/two``,
+  number of multiplications in flight. Not written. (58):
+  ``arr_ctl/garner/one``, ``arr_ctl/precompute/two``, ``arr_ctl/retry/one``,
+  ``arr_ctl/retry/two``, ``ecc/exponentiation/one``, ``ecc/garner/one``,
+  ``ecc/precompute/one``, ``ecc/precompute/two``, ``ecc/retry/one``,
+  ``ecc/retry/two``, ``ecc/verification/one``, ``fadd/retry/two``,
+  ``feed/exponentiation/one``, ``feed/garner/one``, ``feed/precompute/one``,
+  ``feed/precompute/two``, ``feed/retry/one``, ``feed/retry/two``,
+  ``feed/verification/one``, ``fixbus/retry/two``,
   ``fixbus/verification/one``, ``pe_csa/garner/one``,
   ``pe_csa/precompute/one``, ``pe_csa/precompute/two``,
   ``pe_csa/retry/one``, ``pe_pass/garner/one``, ``pe_pass/precompute/two``,
@@ -759,19 +758,15 @@ The holes, grouped by reason (alarm bins as source/phase/flight):
   ``pe_qadd/precompute/one``, ``pe_qadd/precompute/two``,
   ``pe_qadd/retry/one``, ``pe_qadd/retry/two``,
   ``pe_qadd/verification/one``, ``pe_reg/garner/one``,
-  ``pe_reg/precompute/two``, ``res_ctx/exponentiation/one``,
-  ``res_ctx/exponentiation/two``, ``res_ctx/garner/one``,
-  ``res_ctx/precompute/one``, ``res_ctx/precompute/two``,
-  ``res_ctx/retry/one``, ``res_ctx/retry/two``,
+  ``res_ctx/exponentiation/one``, ``res_ctx/exponentiation/two``,
+  ``res_ctx/garner/one``, ``res_ctx/precompute/one``,
+  ``res_ctx/precompute/two``, ``res_ctx/retry/one``, ``res_ctx/retry/two``,
   ``res_ctx/verification/one``, ``res_mul/garner/one``,
-  ``res_mul/precompute/one``, ``res_mul/precompute/two``,
-  ``res_mul/retry/one``, ``res_mul/verification/one``,
-  ``res_tag/garner/one``, ``res_tag/precompute/one``,
-  ``res_tag/precompute/two``, ``res_tag/retry/two``,
+  ``res_mul/precompute/two``, ``res_mul/verification/one``,
+  ``res_tag/garner/one``, ``res_tag/precompute/two``,
   ``ring/exponentiation/one``, ``ring/garner/one``, ``ring/precompute/one``,
   ``ring/precompute/two``, ``ring/retry/one``, ``ring/retry/two``,
-  ``ring/verification/one``, ``seq/garner/one``, ``seq/precompute/two``,
-  ``seq/verification/one``
+  ``ring/verification/one``, ``seq/garner/one``
 - Unreachable by design: Garner issues its vector operations and PROD with
   nothing in flight, and its one MM has no partner. (14):
   ``arr_ctl/garner/two``, ``ecc/garner/two``, ``fadd/garner/two``,
@@ -810,16 +805,16 @@ The holes, grouped by reason (alarm bins as source/phase/flight):
   Not written. (1): ``cg_exp.x_op_elen.rsa_crt/shorter``
 - See the two zeroize_command bins of x_after_port. (1):
   ``cg_first.cp_after.zeroize_command``
-- Missing test: the first locked cycle is not known to the testbench in
-  advance, and the back-to-back STATUS reads of first_access did not fall on
-  it. Not written. (1): ``cg_first.x_after_port.lock/axi``
+- Missing test: the window reads of first_access are presented only after
+  STATUS shows the lock, so none falls on the first locked cycle. Not
+  written. (1): ``cg_first.x_after_port.lock/axi``
 - Missing test: the window takes a read or write at once when it is idle, so
   an access held into the cycle after the command needs a burst still
   running in front of it, and no test arranges one. Not written. (1):
   ``cg_first.x_after_port.zeroize_command/axi``
 - Missing test: the register agent's next access follows the write response,
-  and the response comes later than the cycle after the command. Not
-  written. (1): ``cg_first.x_after_port.zeroize_command/axil``
+  and in no run did it fall on the cycle after the command. Not written.
+  (1): ``cg_first.x_after_port.zeroize_command/axil``
 - Full size only, and no run of make coverage has it. Missing test in make
   coverage: test-top-perf, outside it, runs MODEXP at 128 words, RSA_CRT at
   33 and 128 words and corners at 127 words, and no test runs MODEXP at 32
@@ -860,7 +855,7 @@ The figures below come from the run of ``make coverage-ci``'s targets in
 machine shared with other work (load average 30 to 46), so they are not the
 CI figure. The top-level coverage model took 7 to 13 minutes to build, the
 datapath model about 3 minutes and each of the other unit models 1 to 2
-minutes. The unit runs took 4.5 minutes three at a time, and the 63
+minutes. The unit runs took 4.5 minutes three at a time, and the 62
 top-level runs took about 40 minutes three at a time. ``make coverage-ci`` has not been
 timed in one piece on eight cores, so its aim of a few minutes in CI is not
 shown, and the builds alone suggest that it will take longer.
