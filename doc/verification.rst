@@ -614,12 +614,14 @@ from accepted submissions and job starts, and it is zero during a sweep.
 The hits of ``make coverage-ci``, summed over every run, follow. In the
 alarm table each cell gives the hits with one or no multiplication in
 flight, then with two. A zero is a hole, and every hole is listed with its
-reason below. The monitor that was run differs from the committed one in one
-point: it counted a lock or a zeroize in the cycle that ends the running job
-as one during the job. The four locks seen count in ``lock_x_in_job`` for
-that reason, while the specification has the engine lock only after the
-aborted job has completed. Whether those locks came in the same cycle as the
-end of the job or before it was not checked.
+reason below. The four locks seen count as during a job: in each, lkb_top
+raised ``locked`` before the ``job_end`` of the aborted job
+(traced with ``+COV_TRACE`` in ``abort`` and ``first_access``). At the ports
+the order is as specified, because the job's record carries its abort status
+and not CANCEL, which the tests check. The monitor of this run counted a lock
+or zeroize in the cycle of ``job_end`` as during the job. The committed one
+counts that cycle as idle, and it gave the same lock bins when ``abort`` and
+``first_access`` were run with it.
 
 ==========  =======  ======  =======
 Length      montmul  modexp  rsa_crt
@@ -790,10 +792,10 @@ The holes, grouped by reason (alarm bins as source/phase/flight):
   ``verify/garner/two``, ``verify/precompute/one``,
   ``verify/precompute/two``, ``verify/retry/one``, ``verify/retry/two``,
   ``verify/verification/two``
-- Not counted by the monitor that was run: it took a lock in the cycle that
-  ends the aborted job as one during the job, so the four locks seen count
-  in lock_x_in_job. The committed monitor counts that cycle as idle, and it
-  has not been run. (1): ``cg_event.x_kind_during.lock/idle``
+- Unreachable by design: the only lock comes from an abort at the threshold,
+  and lkb_top raises locked while the aborted job still runs, before its
+  job_end. The completion record still carries the abort status. (1):
+  ``cg_event.x_kind_during.lock/idle``
 - Missing test: no MODEXP job has an exponent of exactly NBITS bits. Not
   written. (1): ``cg_exp.x_op_elen.modexp/same``
 - Missing test: RSA_CRT jobs are blinded by 0 or 64 bits only. Not written.
@@ -1012,7 +1014,8 @@ not built yet, or a weakness found by a probe or by reasoning.
 - ``make coverage-ci`` was run in parts on three loaded cores and has not
   been timed in one piece on eight, and ``make coverage`` (full size) has not
   been run. The monitor's last fix, which counts a lock or zeroize in the
-  cycle that ends the job as idle, has not been run either (see Coverage).
+  cycle of ``job_end`` as idle, was run on ``abort`` and ``first_access``
+  only (see Coverage).
 - Line coverage points with a missing test, not written: three recovery
   paths of lkb_seq (a rollback while a failed verification is held, a
   rollback from a checkpoint with bad parity, a microcode copy mismatch), a
