@@ -92,11 +92,13 @@ module lkb_mmpe (
 
   wire normal_start = start && !retired && (start_mode != MODE_FIX);
   wire fix_start = start && !retired && (start_mode == MODE_FIX);
+  wire any_start = normal_start || fix_start;
 
   // Pass control
   wire acc_on;
   wire [`LKB_LEN_W-1:0] acc_j;
   wire [`LKB_LEN_W-1:0] words;
+  wire [`LKB_LEN_W-1:0] words_emit;
   wire [1:0] mode;
   wire [`LKB_ITER_W-1:0] iter;
   wire fix_on;
@@ -136,6 +138,7 @@ module lkb_mmpe (
       .acc_on         (acc_on),
       .acc_j          (acc_j),
       .words          (words),
+      .words_emit     (words_emit),
       .mode           (mode),
       .iter           (iter),
       .fix_on         (fix_on),
@@ -163,20 +166,6 @@ module lkb_mmpe (
       .acc_en         (acc_en)
   );
 
-  wire ctl_dup_err;
-  lkb_mmpe_ctl_dup u_ctl_dup (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (flush),
-      .normal_start(normal_start),
-      .fix_start   (fix_start),
-      .words       (words),
-      .acc_on      (acc_on),
-      .acc_j       (acc_j),
-      .fix_on      (fix_on),
-      .fix_f       (fix_f),
-      .error       (ctl_dup_err)
-  );
 
   // Datapath registers
   reg  [        WW-1:0] a_reg;
@@ -215,6 +204,7 @@ module lkb_mmpe (
   reg                   q_valid_reg;
   reg                   qf_valid_reg;
   reg  [        WW-1:0] qf_data_reg;
+  reg                   qf_par_reg;
 
   // Quotient resolve
   wire                  resolve_own = fix_resolve_qf0 || fix_resolve_qf1;
@@ -375,6 +365,7 @@ module lkb_mmpe (
       emit_word_reg      <= {`LKB_CSW_W{1'b0}};
       emit_par_reg       <= 2'b00;
       qf_data_reg        <= {WW{1'b0}};
+      qf_par_reg         <= 1'b0;
     end else begin
       if (normal_start || fix_start) begin
         a_reg     <= fix_start ? rs_q : start_a;
@@ -445,7 +436,10 @@ module lkb_mmpe (
         emit_par_reg  <= {out_carry_par, out_sum_par};
       end
 
-      if (fix_resolve_qf0 || fix_resolve_qf1) qf_data_reg <= rs_q;
+      if (fix_resolve_qf0 || fix_resolve_qf1) begin
+        qf_data_reg <= rs_q;
+        qf_par_reg  <= ^rs_q;
+      end
     end
   end
 
@@ -477,6 +471,38 @@ module lkb_mmpe (
       fix_end_reg    <= fix_last && !retired;
     end
   end
+
+  // Control copy, with the word counts and valid flags
+  wire ctl_dup_err;
+  wire flag_err;
+  lkb_mmpe_ctl_dup u_ctl_dup (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .retired     (retired),
+      .normal_start(normal_start),
+      .fix_start   (fix_start),
+      .start_mode  (start_mode),
+      .pass_words  (pass_words),
+      .emit_words  (emit_words),
+      .emit_drop   (emit_drop),
+      .s_op_valid  (s_op_valid),
+      .acc_on      (acc_on),
+      .acc_j       (acc_j),
+      .fix_on      (fix_on),
+      .fix_f       (fix_f),
+      .words       (words),
+      .words_emit  (words_emit),
+      .link_valid  (link_valid_reg),
+      .link_first  (link_first_reg),
+      .op1_valid   (op1_valid_reg),
+      .op2_valid   (op2_valid_reg),
+      .emit_valid  (emit_valid),
+      .q_valid     (q_valid),
+      .qf_valid    (qf_valid),
+      .error       (ctl_dup_err),
+      .flag_error  (flag_err)
+  );
 
   // Per-pass residue checks
   reg  count_chk_reg;
@@ -561,8 +587,21 @@ module lkb_mmpe (
   wire emit_par_err = emit_valid_reg &&
       (((^emit_word_reg[WW-1:0]) ^ emit_par_reg[0]) || ((^emit_word_reg[`LKB_CSW_W-1:WW]) ^ emit_par_reg[1]));
 
+  wire qf_par_err = qf_valid_reg && ((^qf_data_reg) ^ qf_par_reg);
+
+  // Link word 0 feeds only the quotient adder, whose copy takes the same word, so its parity is
+  // checked here as the pass starts. The alarm is held back a cycle, as the accumulate tree's is
+  // for the later words, so that a word spoilt in a retired slot's bypass is named by the bypass.
+  wire link0_par_err = any_start && s_link_valid && s_link_first &&
+      (((^s_link_sum) ^ s_link_sum_par) || ((^s_link_carry) ^ s_link_carry_par));
+  reg link0_err_reg;
+  always @(posedge clk) begin
+    if (!rst_n || flush) link0_err_reg <= 1'b0;
+    else link0_err_reg <= link0_par_err;
+  end
+
   wire reg_err_now = link_par_err || acc_reg_par_err || mul_reg_par_err || op1_par_err ||
-      op2_par_err || emit_par_err || delay_par_err;
+      op2_par_err || emit_par_err || delay_par_err || qf_par_err || link0_err_reg || flag_err;
 
   // Fix-bus word, checked at the PE's own input register
   //
@@ -615,7 +654,6 @@ module lkb_mmpe (
   reg err_fix_reg;
   reg [`LKB_WIDX_W-1:0] err_word_reg;
   reg [`LKB_ITER_W-1:0] err_iter_reg;
-  wire any_start = normal_start || fix_start;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin

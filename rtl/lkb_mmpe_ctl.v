@@ -21,6 +21,7 @@ module lkb_mmpe_ctl (
     output wire                   acc_on,
     output wire [ `LKB_LEN_W-1:0] acc_j,
     output wire [ `LKB_LEN_W-1:0] words,
+    output wire [ `LKB_LEN_W-1:0] words_emit,
     output wire [            1:0] mode,
     output wire [`LKB_ITER_W-1:0] iter,
     output wire                   fix_on,
@@ -226,6 +227,7 @@ module lkb_mmpe_ctl (
   assign acc_on          = acc_on_reg;
   assign acc_j           = acc_j_reg;
   assign words           = words_reg;
+  assign words_emit      = emit_words_reg;
   assign mode            = mode_reg;
   assign iter            = iter_reg;
   assign fix_on          = fix_on_reg;
