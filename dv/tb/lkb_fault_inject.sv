@@ -133,6 +133,8 @@ module lkb_fault_inject (
           return lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].array_decode_reg &&
               lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.check_decode_reg[1];
       end
+      FI_PE_QF, FI_PE_LINK0, FI_PE_VALID, FI_PE_EMIT_WORDS, FI_PE_WORDS:
+      return local_pe(target) >= 0;
       FI_PE_FIX_PREV: begin
         case (target.pe)
           0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_on;
@@ -225,6 +227,8 @@ module lkb_fault_inject (
           default: return lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_prev_reg[b];
         endcase
       end
+      FI_PE_QF, FI_PE_LINK0, FI_PE_VALID, FI_PE_EMIT_WORDS, FI_PE_WORDS:
+      return local_peek(target, local_pe(target));
       FI_BANK_WE: return writing_bank() >= 0 && bank_write(writing_bank()) [b];
       FI_BANK_ROW: return writing_bank() >= 0 && bank_row(writing_bank()) [b];
       FI_FEED_B: return lkb_tb_top.dut.u_mmarray.feed_b_reg[b];
@@ -335,11 +339,275 @@ module lkb_fault_inject (
               !lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.g_word[1].u_ram.u_macro.rd_out[b+1];
         end
       end
+      FI_PE_QF, FI_PE_LINK0, FI_PE_VALID, FI_PE_EMIT_WORDS, FI_PE_WORDS: local_poke(target, value);
       FI_BANK_WE, FI_BANK_ROW: poke_bank(target, value);
       FI_BANK_DATA: poke_bank_data(target);
       default: ;
     endcase
   endtask
+
+  // PE-local registers: the fix-pass quotient, the valid flags, the word counts of the control,
+  // and link word 0 as the next PE takes it. A target with pe -1 hits the first PE where it is
+  // live, and lkb_fault_ctl::hit_pe records the PE that was hit.
+  `define LKB_FI_PE(k) lkb_tb_top.dut.u_mmarray.g_pe[k].u_pe
+
+  // Live phase of each PE: 0 a normal pass runs, 1 a fix pass runs, 2 the fix-pass quotient is
+  // out, 3 a normal pass starts and takes link word 0
+  function automatic bit [3:0] pe_phases(int pe);
+    case (pe)
+      0:
+      return {
+        `LKB_FI_PE(0).normal_start && `LKB_FI_PE(0).s_link_first,
+        `LKB_FI_PE(0).qf_valid_reg,
+        `LKB_FI_PE(0).fix_on,
+        `LKB_FI_PE(0).acc_on
+      };
+      1:
+      return {
+        `LKB_FI_PE(1).normal_start && `LKB_FI_PE(1).s_link_first,
+        `LKB_FI_PE(1).qf_valid_reg,
+        `LKB_FI_PE(1).fix_on,
+        `LKB_FI_PE(1).acc_on
+      };
+      2:
+      return {
+        `LKB_FI_PE(2).normal_start && `LKB_FI_PE(2).s_link_first,
+        `LKB_FI_PE(2).qf_valid_reg,
+        `LKB_FI_PE(2).fix_on,
+        `LKB_FI_PE(2).acc_on
+      };
+      default:
+      return {
+        `LKB_FI_PE(3).normal_start && `LKB_FI_PE(3).s_link_first,
+        `LKB_FI_PE(3).qf_valid_reg,
+        `LKB_FI_PE(3).fix_on,
+        `LKB_FI_PE(3).acc_on
+      };
+    endcase
+  endfunction
+
+  // Valid flag index: 0 link valid, 1 link first, 2 and 3 operand valid of the two stages,
+  // 4 result valid, 5 quotient valid, 6 fix-pass quotient valid (live in a fix pass)
+  function automatic int local_phase(lkb_fault_target target);
+    case (target.kind)
+      FI_PE_QF: return 2;
+      FI_PE_LINK0: return 3;
+      FI_PE_VALID: return target.index == 6 ? 1 : 0;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int local_pe(lkb_fault_target target);
+    int phase = local_phase(target);
+    if (target.pe >= 0) return pe_phases(target.pe) [phase] ? target.pe : -1;
+    for (int pe = 0; pe < 4; pe++) if (pe_phases(pe) [phase]) return pe;
+    return -1;
+  endfunction
+
+  function automatic bit [6:0] pe_flags(int pe);
+    case (pe)
+      0:
+      return {
+        `LKB_FI_PE(0).qf_valid_reg,
+        `LKB_FI_PE(0).q_valid_reg,
+        `LKB_FI_PE(0).emit_valid_reg,
+        `LKB_FI_PE(0).op2_valid_reg,
+        `LKB_FI_PE(0).op1_valid_reg,
+        `LKB_FI_PE(0).link_first_reg,
+        `LKB_FI_PE(0).link_valid_reg
+      };
+      1:
+      return {
+        `LKB_FI_PE(1).qf_valid_reg,
+        `LKB_FI_PE(1).q_valid_reg,
+        `LKB_FI_PE(1).emit_valid_reg,
+        `LKB_FI_PE(1).op2_valid_reg,
+        `LKB_FI_PE(1).op1_valid_reg,
+        `LKB_FI_PE(1).link_first_reg,
+        `LKB_FI_PE(1).link_valid_reg
+      };
+      2:
+      return {
+        `LKB_FI_PE(2).qf_valid_reg,
+        `LKB_FI_PE(2).q_valid_reg,
+        `LKB_FI_PE(2).emit_valid_reg,
+        `LKB_FI_PE(2).op2_valid_reg,
+        `LKB_FI_PE(2).op1_valid_reg,
+        `LKB_FI_PE(2).link_first_reg,
+        `LKB_FI_PE(2).link_valid_reg
+      };
+      default:
+      return {
+        `LKB_FI_PE(3).qf_valid_reg,
+        `LKB_FI_PE(3).q_valid_reg,
+        `LKB_FI_PE(3).emit_valid_reg,
+        `LKB_FI_PE(3).op2_valid_reg,
+        `LKB_FI_PE(3).op1_valid_reg,
+        `LKB_FI_PE(3).link_first_reg,
+        `LKB_FI_PE(3).link_valid_reg
+      };
+    endcase
+  endfunction
+
+  function automatic bit local_peek(lkb_fault_target target, int pe);
+    int b = target.index;
+    case (target.kind)
+      FI_PE_VALID: return pe_flags(pe) [b];
+      FI_PE_QF: begin
+        case (pe)
+          0: return `LKB_FI_PE(0).qf_data_reg[b];
+          1: return `LKB_FI_PE(1).qf_data_reg[b];
+          2: return `LKB_FI_PE(2).qf_data_reg[b];
+          default: return `LKB_FI_PE(3).qf_data_reg[b];
+        endcase
+      end
+      FI_PE_LINK0: begin
+        case (pe)
+          0: return `LKB_FI_PE(0).s_link_sum[b];
+          1: return `LKB_FI_PE(1).s_link_sum[b];
+          2: return `LKB_FI_PE(2).s_link_sum[b];
+          default: return `LKB_FI_PE(3).s_link_sum[b];
+        endcase
+      end
+      FI_PE_EMIT_WORDS: begin
+        case (pe)
+          0: return `LKB_FI_PE(0).u_ctl.emit_words_reg[b];
+          1: return `LKB_FI_PE(1).u_ctl.emit_words_reg[b];
+          2: return `LKB_FI_PE(2).u_ctl.emit_words_reg[b];
+          default: return `LKB_FI_PE(3).u_ctl.emit_words_reg[b];
+        endcase
+      end
+      default: begin
+        case (pe)
+          0: return `LKB_FI_PE(0).u_ctl.words_reg[b];
+          1: return `LKB_FI_PE(1).u_ctl.words_reg[b];
+          2: return `LKB_FI_PE(2).u_ctl.words_reg[b];
+          default: return `LKB_FI_PE(3).u_ctl.words_reg[b];
+        endcase
+      end
+    endcase
+  endfunction
+
+  task automatic local_poke(lkb_fault_target target, bit value);
+    int pe = target.pe >= 0 ? target.pe : local_pe(target);
+    if (pe < 0) return;
+    lkb_fault_ctl::hit_pe = pe;
+    case (target.kind)
+      FI_PE_VALID: poke_flag(pe, target.index, value);
+      FI_PE_LINK0: poke_link0(pe, target.index, value);
+      default: poke_word(target.kind, pe, target.index, value);
+    endcase
+  endtask
+
+  task automatic poke_flag(int pe, int index, bit value);
+    case (pe)
+      0: begin
+        case (index)
+          0: `LKB_FI_PE(0).link_valid_reg <= value;
+          1: `LKB_FI_PE(0).link_first_reg <= value;
+          2: `LKB_FI_PE(0).op1_valid_reg <= value;
+          3: `LKB_FI_PE(0).op2_valid_reg <= value;
+          4: `LKB_FI_PE(0).emit_valid_reg <= value;
+          5: `LKB_FI_PE(0).q_valid_reg <= value;
+          default: `LKB_FI_PE(0).qf_valid_reg <= value;
+        endcase
+      end
+      1: begin
+        case (index)
+          0: `LKB_FI_PE(1).link_valid_reg <= value;
+          1: `LKB_FI_PE(1).link_first_reg <= value;
+          2: `LKB_FI_PE(1).op1_valid_reg <= value;
+          3: `LKB_FI_PE(1).op2_valid_reg <= value;
+          4: `LKB_FI_PE(1).emit_valid_reg <= value;
+          5: `LKB_FI_PE(1).q_valid_reg <= value;
+          default: `LKB_FI_PE(1).qf_valid_reg <= value;
+        endcase
+      end
+      2: begin
+        case (index)
+          0: `LKB_FI_PE(2).link_valid_reg <= value;
+          1: `LKB_FI_PE(2).link_first_reg <= value;
+          2: `LKB_FI_PE(2).op1_valid_reg <= value;
+          3: `LKB_FI_PE(2).op2_valid_reg <= value;
+          4: `LKB_FI_PE(2).emit_valid_reg <= value;
+          5: `LKB_FI_PE(2).q_valid_reg <= value;
+          default: `LKB_FI_PE(2).qf_valid_reg <= value;
+        endcase
+      end
+      default: begin
+        case (index)
+          0: `LKB_FI_PE(3).link_valid_reg <= value;
+          1: `LKB_FI_PE(3).link_first_reg <= value;
+          2: `LKB_FI_PE(3).op1_valid_reg <= value;
+          3: `LKB_FI_PE(3).op2_valid_reg <= value;
+          4: `LKB_FI_PE(3).emit_valid_reg <= value;
+          5: `LKB_FI_PE(3).q_valid_reg <= value;
+          default: `LKB_FI_PE(3).qf_valid_reg <= value;
+        endcase
+      end
+    endcase
+  endtask
+
+  task automatic poke_word(lkb_fault_kind kind, int pe, int b, bit value);
+    case (kind)
+      FI_PE_QF: begin
+        case (pe)
+          0: `LKB_FI_PE(0).qf_data_reg[b] <= value;
+          1: `LKB_FI_PE(1).qf_data_reg[b] <= value;
+          2: `LKB_FI_PE(2).qf_data_reg[b] <= value;
+          default: `LKB_FI_PE(3).qf_data_reg[b] <= value;
+        endcase
+      end
+      FI_PE_EMIT_WORDS: begin
+        case (pe)
+          0: `LKB_FI_PE(0).u_ctl.emit_words_reg[b] <= value;
+          1: `LKB_FI_PE(1).u_ctl.emit_words_reg[b] <= value;
+          2: `LKB_FI_PE(2).u_ctl.emit_words_reg[b] <= value;
+          default: `LKB_FI_PE(3).u_ctl.emit_words_reg[b] <= value;
+        endcase
+      end
+      default: begin
+        case (pe)
+          0: `LKB_FI_PE(0).u_ctl.words_reg[b] <= value;
+          1: `LKB_FI_PE(1).u_ctl.words_reg[b] <= value;
+          2: `LKB_FI_PE(2).u_ctl.words_reg[b] <= value;
+          default: `LKB_FI_PE(3).u_ctl.words_reg[b] <= value;
+        endcase
+      end
+    endcase
+  endtask
+
+  // Link word 0 is a wire between two PEs, so the bit is forced on the taking PE's input across
+  // the clock edge of its pass start and released half a cycle later
+  task automatic poke_link0(int pe, int b, bit value);
+    bit [`LKB_WORD_W-1:0] word;
+    case (pe)
+      0: word = `LKB_FI_PE(0).s_link_sum;
+      1: word = `LKB_FI_PE(1).s_link_sum;
+      2: word = `LKB_FI_PE(2).s_link_sum;
+      default: word = `LKB_FI_PE(3).s_link_sum;
+    endcase
+    word[b] = value;
+    fork
+      begin
+        case (pe)
+          0: force `LKB_FI_PE(0).s_link_sum = word;
+          1: force `LKB_FI_PE(1).s_link_sum = word;
+          2: force `LKB_FI_PE(2).s_link_sum = word;
+          default: force `LKB_FI_PE(3).s_link_sum = word;
+        endcase
+        @(posedge clk);
+        @(negedge clk);
+        case (pe)
+          0: release `LKB_FI_PE(0).s_link_sum;
+          1: release `LKB_FI_PE(1).s_link_sum;
+          2: release `LKB_FI_PE(2).s_link_sum;
+          default: release `LKB_FI_PE(3).s_link_sum;
+        endcase
+      end
+    join_none
+  endtask
+  `undef LKB_FI_PE
 
   // The fix operand of one PE with its parity kept, so that the register
   // parity check cannot see the fault and only a check of the arithmetic can

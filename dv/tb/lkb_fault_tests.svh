@@ -38,7 +38,12 @@ typedef enum int {
   FI_RING_WORD,
   FI_STREAM_ROW,
   FI_MD_READ,
-  FI_RES_WORD
+  FI_RES_WORD,
+  FI_PE_QF,
+  FI_PE_LINK0,
+  FI_PE_VALID,
+  FI_PE_EMIT_WORDS,
+  FI_PE_WORDS
 } lkb_fault_kind;
 
 // pe also selects the element of an array register (the exponent rows) or,
@@ -55,6 +60,11 @@ typedef enum int {
 // register (the word read next), FI_RES_WORD one of the array's result word, FI_STREAM_ROW one of the row residue in lkb_resid's
 // tag check of the B stream, and FI_MD_READ flips bits index and index + 1 of a code word that MD
 // (word pe) returns to an array port, which is a double error.
+// The PE-local kinds flip a register of PE pe, or of the first PE where it is live when pe is -1:
+// FI_PE_QF the fix-pass quotient as it goes out, FI_PE_VALID a valid flag (index 0 link valid,
+// 1 link first, 2 and 3 operand valid, 4 result, 5 quotient, 6 fix-pass quotient),
+// FI_PE_EMIT_WORDS and FI_PE_WORDS a bit of the control's emit and pass word counts, and
+// FI_PE_LINK0 a bit of link word 0 at the input of a PE that starts its pass.
 typedef struct {
   lkb_fault_kind kind;
   int pe;
@@ -93,6 +103,9 @@ class lkb_fault_ctl;
   // Bank of FI_BANK_DATA, -1 for any
   static int bank_filter = -1;
 
+  // PE hit by a PE-local target
+  static int hit_pe = -1;
+
   // len_b forced on one issue
   static bit force_len_b;
   static bit [`LKB_LEN_W-1:0] len_b_value;
@@ -129,6 +142,7 @@ class lkb_fault_ctl;
     every_fix = 0;
     fix_offset = 0;
     bank_filter = -1;
+    hit_pe = -1;
     force_len_b = 0;
     len_b_value = 0;
     len_b_forced = 0;
@@ -1563,6 +1577,81 @@ class lkb_fault_tests extends lkb_tests;
     env.run_one(exp_job(modulus, 0));
   endtask
 
+  // PE-local checks. Each flip must be reported first as PE_REG by the PE that holds it, and the
+  // job must recover by a retry with the reference model's result.
+
+  task pe_local_case(lkb_key modulus, lkb_fault_target flip, int nth, int delay, int word,
+                     string what);
+    lkb_job faulted = exp_job(modulus, 1);
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$];
+    bit [63:0] first;
+    int aborts;
+    int at_issue = nth_mm_after(last_table_write() + 1, nth);
+    if (!found(at_issue, what)) return;
+    abort_count(aborts);
+    arm_flip(flip, at_issue, delay);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    expect_recovery(what, faulted, aborts);
+    read_job_log(faulted, entries);
+    if (entries.size() == 0) return;
+
+    // Entry 0 is the newest, so the job's first alarm is the last one
+    first = entries[entries.size()-1];
+    lkb_report::check(
+        first[`LKB_ELOG_SRC] == `LKB_ASRC_PE_REG && int'(first[`LKB_ELOG_PE]) == lkb_fault_ctl::hit_pe,
+        $sformatf("%s: first alarm source %0d PE %0d, PE_REG of PE %0d expected", what,
+                  first[`LKB_ELOG_SRC], first[`LKB_ELOG_PE], lkb_fault_ctl::hit_pe));
+    if (word >= 0)
+      lkb_report::check(int'(first[`LKB_ELOG_WORD]) == word, $sformatf(
+                        "%s: first alarm names word %0d, %0d expected", what,
+                        first[`LKB_ELOG_WORD], word));
+  endtask
+
+  task test_pe_local(string check);
+    lkb_key modulus = modulus_key(128, 64);
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+    case (check)
+      "qf": begin
+        pe_local_case(modulus, target(FI_PE_QF, -1, 13), 5, 0, -1, "fix-pass quotient bit 13");
+        pe_local_case(modulus, target(FI_PE_QF, -1, 30), 9, 0, -1, "fix-pass quotient bit 30");
+      end
+      "link0": begin
+        pe_local_case(modulus, target(FI_PE_LINK0, 2, 9), 5, 0, 0,
+                      "link word 0 bit 9 into PE 2");
+        pe_local_case(modulus, target(FI_PE_LINK0, 1, 27), 8, 3, 0,
+                      "link word 0 bit 27 into PE 1");
+      end
+      "valid": begin
+        pe_local_case(modulus, target(FI_PE_VALID, 1, 0), 5, 6, -1, "link valid of PE 1");
+        pe_local_case(modulus, target(FI_PE_VALID, 1, 1), 6, 7, -1, "link first of PE 1");
+        pe_local_case(modulus, target(FI_PE_VALID, 2, 2), 7, 6, -1, "operand valid 1 of PE 2");
+        pe_local_case(modulus, target(FI_PE_VALID, 1, 3), 8, 8, -1, "operand valid 2 of PE 1");
+        pe_local_case(modulus, target(FI_PE_VALID, 1, 4), 9, 5, -1, "result valid of PE 1");
+        pe_local_case(modulus, target(FI_PE_VALID, 2, 5), 10, 9, -1, "quotient valid of PE 2");
+        pe_local_case(modulus, target(FI_PE_VALID, -1, 6), 11, 0, -1,
+                      "fix-pass quotient valid");
+      end
+      "emit_words": begin
+        pe_local_case(modulus, target(FI_PE_EMIT_WORDS, 1, 4), 5, 6, -1,
+                      "emit word count bit 4 of PE 1");
+        pe_local_case(modulus, target(FI_PE_EMIT_WORDS, 3, 0), 8, 7, -1,
+                      "emit word count bit 0 of PE 3");
+      end
+      default: begin
+        pe_local_case(modulus, target(FI_PE_WORDS, 1, 4), 5, 6, -1,
+                      "pass word count bit 4 of PE 1");
+        pe_local_case(modulus, target(FI_PE_WORDS, 2, 1), 8, 7, -1,
+                      "pass word count bit 1 of PE 2");
+      end
+    endcase
+  endtask
+
   task run(string name);
     case (name)
       "transient_precompute": test_transient("precompute");
@@ -1597,6 +1686,11 @@ class lkb_fault_tests extends lkb_tests;
       "seq_job": test_seq_job();
       "seq_issue": test_seq_issue();
       "seq_state": test_seq_state();
+      "pe_qf_flip": test_pe_local("qf");
+      "pe_link0_flip": test_pe_local("link0");
+      "pe_valid_flip": test_pe_local("valid");
+      "pe_emit_words_flip": test_pe_local("emit_words");
+      "pe_words_flip": test_pe_local("words");
       default: super.run(name);
     endcase
   endtask

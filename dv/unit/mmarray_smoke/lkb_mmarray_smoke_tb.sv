@@ -325,6 +325,34 @@ module lkb_mmarray_smoke_tb;
       else release u_mmarray.g_pe[k].u_pe.fix_prev_reg[9];
     end
   end
+  // PE-local checks: a flip of the fix-pass quotient register as it goes out, and a flip of link
+  // word 0 on its way into PE_TWO as that PE starts its pass
+  int local_fault = 0;
+  bit local_done = 1'b0;
+  int local_hit_pe = -1;
+  logic [NUM_PE-1:0] link0_hold = '0;
+  logic [31:0] link0_word[NUM_PE];
+  for (genvar k = 0; k < NUM_PE; k++) begin : g_local_probe
+    always @(negedge clk) begin
+      if (local_fault == 1 && !local_done && u_mmarray.g_pe[k].u_pe.qf_valid_reg) begin
+        u_mmarray.g_pe[k].u_pe.qf_data_reg[5] <= !u_mmarray.g_pe[k].u_pe.qf_data_reg[5];
+        local_done   = 1'b1;
+        local_hit_pe = k;
+      end
+      if (link0_hold[k]) begin
+        release u_mmarray.g_pe[k].u_pe.s_link_sum;
+        link0_hold[k] = 1'b0;
+      end else if (local_fault == 2 && !local_done && k == PE_TWO &&
+                   u_mmarray.g_pe[k].u_pe.normal_start && u_mmarray.g_pe[k].u_pe.s_link_first) begin
+        link0_word[k] = u_mmarray.g_pe[k].u_pe.s_link_sum ^ 32'h0000_0008;
+        force u_mmarray.g_pe[k].u_pe.s_link_sum = link0_word[k];
+        link0_hold[k] = 1'b1;
+        local_done = 1'b1;
+        local_hit_pe = k;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     pe_err_fix_seen <= pe_err_fix_seen | pe_err_fix;
     pe_err_ctl_seen <= pe_err_ctl_seen | pe_err_ctl;
@@ -645,6 +673,91 @@ module lkb_mmarray_smoke_tb;
     flush_to_idle(t.name);
   endtask
 
+  // Stuck valid flags and word counts of one PE
+  task automatic apply_local_fault(int id);
+    case (id)
+      3: force u_mmarray.g_pe[PE_ONE].u_pe.link_valid_reg = 1'b0;
+      4: force u_mmarray.g_pe[PE_ONE].u_pe.link_first_reg = 1'b1;
+      5: force u_mmarray.g_pe[PE_ONE].u_pe.op1_valid_reg = 1'b1;
+      6: force u_mmarray.g_pe[PE_ONE].u_pe.op2_valid_reg = 1'b1;
+      7: force u_mmarray.g_pe[PE_ONE].u_pe.emit_valid_reg = 1'b1;
+      8: force u_mmarray.g_pe[PE_ONE].u_pe.q_valid_reg = 1'b1;
+      9: force u_mmarray.g_pe[PE_ONE].u_pe.qf_valid_reg = 1'b1;
+      10: force u_mmarray.g_pe[PE_ONE].u_pe.u_ctl.emit_words_reg[4] = 1'b1;
+      11: force u_mmarray.g_pe[PE_ONE].u_pe.u_ctl.words_reg[4] = 1'b1;
+      default: ;
+    endcase
+  endtask
+
+  task automatic remove_local_fault(int id);
+    case (id)
+      3: release u_mmarray.g_pe[PE_ONE].u_pe.link_valid_reg;
+      4: release u_mmarray.g_pe[PE_ONE].u_pe.link_first_reg;
+      5: release u_mmarray.g_pe[PE_ONE].u_pe.op1_valid_reg;
+      6: release u_mmarray.g_pe[PE_ONE].u_pe.op2_valid_reg;
+      7: release u_mmarray.g_pe[PE_ONE].u_pe.emit_valid_reg;
+      8: release u_mmarray.g_pe[PE_ONE].u_pe.q_valid_reg;
+      9: release u_mmarray.g_pe[PE_ONE].u_pe.qf_valid_reg;
+      10: release u_mmarray.g_pe[PE_ONE].u_pe.u_ctl.emit_words_reg[4];
+      11: release u_mmarray.g_pe[PE_ONE].u_pe.u_ctl.words_reg[4];
+      default: ;
+    endcase
+  endtask
+
+  // An MM with one PE-local fault; the first alarm must be PE_REG naming the PE that holds the
+  // fault (-1 for the one that was hit), and the word when expect_word is not negative
+  task automatic run_local_fault(int id, string name, int expect_pe, int expect_word);
+    mm_case t;
+    longint issue_cycle;
+    int waited = 0;
+    int pe;
+    t = new(
+        {
+          "local fault: ", name
+        },
+        `LKB_OP_MM,
+        lim(
+            2 * NUM_PE
+        ) + 1,
+        lim(
+            2 * NUM_PE
+        ) + 1,
+        lim(
+            2 * NUM_PE
+        )
+    );
+    first_alarm_seen = 1'b0;
+    local_done = 1'b0;
+    local_hit_pe = -1;
+    issue_case(t, issue_cycle);
+    local_fault = id;
+    apply_local_fault(id);
+    while (!first_alarm_seen && waited < WATCHDOG) begin
+      @(negedge clk);
+      waited++;
+    end
+    pe = expect_pe >= 0 ? expect_pe : local_hit_pe;
+    check(first_alarm_seen, {t.name, ": alarm raised"});
+    if (first_alarm_seen) begin
+      check(
+          int'(first_alarm[`LKB_AL_SRC]) == `LKB_ASRC_PE_REG && int'(first_alarm[`LKB_AL_PE]) == pe,
+          $sformatf(
+          "%s: alarm source %0d PE %0d, expected %0d PE %0d",
+          t.name,
+          first_alarm[`LKB_AL_SRC],
+          first_alarm[`LKB_AL_PE],
+          `LKB_ASRC_PE_REG,
+          pe
+          ));
+      if (expect_word >= 0)
+        check(int'(first_alarm[`LKB_AL_WORD]) == expect_word, $sformatf(
+              "%s: alarm word %0d, expected %0d", t.name, first_alarm[`LKB_AL_WORD], expect_word));
+    end
+    local_fault = 0;
+    remove_local_fault(id);
+    flush_to_idle(t.name);
+  endtask
+
   // A length outside the contract must raise ARR_CTL and emit no result word
   task automatic run_bad_length(string name, int opc, int len_a, int len_b, int len_n);
     mm_case t;
@@ -795,6 +908,17 @@ module lkb_mmarray_smoke_tb;
     run_fix_mul_fault();
     run_fault(14, "ring head select copy", `LKB_ASRC_ARR_CTL, 0);
     run_fault(15, "ring head control copy", `LKB_ASRC_ARR_CTL, 0);
+    run_local_fault(1, "fix-pass quotient bit", -1, -1);
+    run_local_fault(2, "link word 0 bit into a PE", PE_TWO, 0);
+    run_local_fault(3, "link valid stuck at 0", PE_ONE, -1);
+    run_local_fault(4, "link first stuck at 1", PE_ONE, -1);
+    run_local_fault(5, "first operand valid stuck at 1", PE_ONE, -1);
+    run_local_fault(6, "second operand valid stuck at 1", PE_ONE, -1);
+    run_local_fault(7, "result valid stuck at 1", PE_ONE, -1);
+    run_local_fault(8, "quotient valid stuck at 1", PE_ONE, -1);
+    run_local_fault(9, "fix-pass quotient valid stuck at 1", PE_ONE, -1);
+    run_local_fault(10, "emit word count bit 4 stuck at 1", PE_ONE, -1);
+    run_local_fault(11, "pass word count bit 4 stuck at 1", PE_ONE, -1);
     fault_phase = 1'b0;
     t = new("MM after the probes", `LKB_OP_MM, lim(8) + 1, lim(8) + 1, lim(8));
     run_case(t);
