@@ -391,7 +391,8 @@ Module                 Contents
                        fix-pass delay line
 ``lkb_mmpe_ctl``       Pass counters and every flag that steers the datapath,
                        decoded from the next state and registered
-``lkb_mmpe_ctl_dup``   Complemented copy of the pass counters
+``lkb_mmpe_ctl_dup``   Complemented copy of the pass counters and word counts,
+                       and the prediction of the valid flags
 ``lkb_mmpe_res``       Per-pass residue checks of normal and fix passes
 ``lkb_mmqadd``         Second quotient adder, built as a complemented subtraction
 ``lkb_mmcsa``          Carry-save tree with a parity check on every layer
@@ -428,8 +429,10 @@ Output        Raised when
               before they are combined, so the alarm comes one cycle later
               than the other register checks, with the word of the cycle in
               which the tree worked.
-``err_reg``   A pipeline, link, operand, delay-line or result register fails
-              its parity
+``err_reg``   A pipeline, link, operand, delay-line, result or fix-pass
+              quotient register fails its parity, link word 0 fails its
+              parity as a pass starts, a valid flag differs from its
+              prediction, or a word count differs from its copy
 ``err_qadd``  The two quotient adders disagree
 ``err_pass``  A normal pass or a fix pass fails its residue check
 ``err_ctl``   A pass emits the wrong word count, a pass starts without the
@@ -465,7 +468,34 @@ The counter copy counts down in complemented form from its own start and
 stop conditions. It compares the run flags every cycle and the counter values
 while a pass runs. An idle counter is reloaded by the next start, so a flip in
 it does no harm, and an alarm for it would repeat on every operation until
-this PE happened to start that kind of pass again.
+this PE happened to start that kind of pass again. The copy keeps its own
+complemented pass and emit word counts, loaded from the start inputs, and
+stops on them, so a fault on the main control's ``words`` shows as a
+disagreement of the run flags. Both word counts are also compared with the
+main control's while a pass that uses them runs, and a difference raises
+``err_reg``, which names the PE.
+
+The valid flags that leave the PE or gate its own checks are predicted one
+cycle ahead inside the copy: the link valid and first flags, both operand
+valid stages, and the result, quotient and fix-pass quotient flags as they
+leave the retirement gate. The predictions use the main counters, which the
+counter compare covers, the copy's own emit count and the start inputs. A
+flag that differs from its prediction raises ``err_reg``. Because the copy is
+a kept hierarchy, none of these compares can be merged with the flags they
+check.
+
+Link word 0 is taken only by the quotient adder, and both adders read the
+same word, so a bad word 0 would give a wrong quotient that no check in the
+PE sees. The PE therefore checks the parity of the word as its pass starts.
+The alarm is held one cycle, like the accumulate tree's alarm for the later
+words, so that a word spoilt in a retired slot's bypass is reported by the
+bypass (RING) and not by the PE after it. The fix-pass quotient register
+``qf_data`` carries a parity bit, checked while ``qf_valid`` is asserted.
+
+Each of these checks names its PE. The check of link word 0 names word 0,
+and the others name the pass cycle in which the flag, count or quotient
+register was found wrong, so a fault present from the start of an operation
+names the same word on every try.
 
 Schedule
 ~~~~~~~~

@@ -548,3 +548,74 @@ looked for results that leave the unit before the compare has seen them.
      - Low
      - None: the checks outside the unit cover these nets.
      - By reasoning
+
+Review of the PE-local checks
+-----------------------------
+
+Five registers and paths inside the PE had no check of their own, so a fault
+in them either was caught later by a check that names no PE (ARR_CTL, or
+RES_MUL at the end of the operation) or was not caught at all. A fault that
+is not named by its PE can never retire that PE. Each row below is now
+checked inside the PE and reported as PE_REG with the PE and word. Every
+test was run on the RTL before the change first and failed there, as the
+last column says. Where that RTL raised some other alarm and recovered, the
+test fails on its check that the first alarm is PE_REG of the faulty PE.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - No.
+     - Case and outcome before the change
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A flip of the fix-pass quotient register ``qf_data`` reached
+       lkb_resid unseen by the PE, and the end-of-operation check then
+       raised RES_MUL, which names no PE.
+     - Medium
+     - A parity bit beside ``qf_data_reg``, checked while ``qf_valid`` is
+       asserted.
+     - ``mmarray_smoke`` (fix-pass quotient bit); ``test-top-fault``
+       ``pe_qf_flip``. Before the change: no alarm in the unit test, and
+       RES_MUL first at the top level (the job recovered).
+   * - P2
+     - Link word 0 is taken only by the quotient adder, and both adders
+       read the same word, so a bad word 0 gave a wrong quotient that no
+       check in the PE saw.
+     - Medium
+     - The receiving PE checks the parity of link word 0 as its pass
+       starts, one cycle late so that a retired slot's bypass reports first.
+     - ``mmarray_smoke`` (link word 0 bit into a PE); ``test-top-fault``
+       ``pe_link0_flip``. Before the change: no alarm in the unit test, and
+       RES_MUL first at the top level (the job recovered).
+   * - P3
+     - The link, operand, result, quotient and fix-pass quotient valid flags
+       had no check. A wrong flag was seen late as ARR_CTL, tripped a bound
+       assertion, or (for the operand flags) went unseen.
+     - Medium
+     - The control copy predicts every flag a cycle ahead and compares it.
+     - ``mmarray_smoke`` (seven stuck flags); ``test-top-fault``
+       ``pe_valid_flip``. Before the change: the link and operand flags gave
+       no alarm or ARR_CTL, and a stuck or flipped result valid flag stopped
+       both runs on the bound assertion ``a_stream_opens``, so the later
+       cases did not run.
+   * - P4
+     - ``u_ctl.emit_words_reg`` had no copy, so a flip changed which words
+       the PE emitted.
+     - Medium
+     - A complemented copy in the control copy, compared while a normal
+       pass runs, and used for the result flag prediction.
+     - ``mmarray_smoke`` (emit word count bit); ``test-top-fault``
+       ``pe_emit_words_flip``. Before the change: the top-level run stopped
+       on the bound assertion ``a_stream_opens``.
+   * - P5
+     - The control copy took ``u_ctl.words`` from the main control, so a
+       fault on it moved both stop conditions alike.
+     - Medium
+     - The copy keeps its own complemented pass word count from the start
+       inputs, stops on it, and compares it with the main count.
+     - ``mmarray_smoke`` (pass word count bit); ``test-top-fault``
+       ``pe_words_flip``. Before the change: one flip gave no alarm and the
+       other PE_PASS at word 0.

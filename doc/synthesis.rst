@@ -202,37 +202,44 @@ One PE (``make synth-pe``)
 =====================  =======  ======================================================
 Part                   Cells    Contents
 =====================  =======  ======================================================
-lkb_mmpe, own logic    16,833   Registers, resolve adder, pass control, accumulate
-                                stage, residue checks
-u_prod_tree            40,679   Both 32x32 partial-product arrays and their 64-row
-                                3:2 tree (12,655), and its checker (28,024)
+lkb_mmpe, own logic    17,751   Registers, resolve adder, pass control, accumulate
+                                stage, residue checks, register parities
+u_prod_tree            40,665   Both 32x32 partial-product arrays and their 64-row
+                                3:2 tree (12,641), and its checker (28,024)
 u_acc.u_acc_tree        1,581   Six-input accumulate tree (529) and its checker
 u_acc.u_hi_tree         1,102   Five-input tree of the carried high part (376) and
                                 its checker
 u_qadd_dup                591   Second quotient adder
-u_ctl_dup                 165   Complemented copy of the pass counters
-Total                  60,951
+u_ctl_dup                 324   Complemented copy of the pass counters and word
+                                counts, and the valid flag predictions
+Total                  62,014
 =====================  =======  ======================================================
 
 ===================  ==============================  =========  ============================
 Stage                Worst endpoint                  Slack ps   Start of the worst path
 ===================  ==============================  =========  ============================
-Product              ``prod_par_reg``                  +241.5   ``fix_on`` of the control
-Checks               ``group_err_reg`` of the          +315.4   ``fix_on`` of the control
+Checks               ``err_qadd``                      +172.6   ``fix_resolve_qf1``
+Product              ``prod_par_reg``                  +268.1   ``fix_on`` of the control
+Checks               ``group_err_reg`` of the          +340.7   ``fix_on`` of the control
                      product tree
-Checks               ``err_qadd``                      +356.6   ``fix_resolve_qf1``
-Residue              ``u_res.delta_reg``               +435.4   ``u_res.mul_q_reg``
-Resolve              ``a_par_reg``                     +511.1   ``m_link_carry``
-Accumulate           ``hi_par_reg``                    +604.3   ``fix_acc_t``
+Residue              ``u_res.delta_reg``               +458.5   ``u_res.mul_a_reg``
+Accumulate           ``hi_par_reg``                    +613.9   ``fix_acc_t``
+Resolve              ``a_par_reg``                     +630.7   ``fix_resolve_qf1``
 ===================  ==============================  =========  ============================
 
-All 1,956 endpoints meet 2,083 ps, the worst by 241.5 ps, which is about
-12% of the cycle left for wires and clock skew. The worst path runs from
-``fix_on`` through the operand select of the second multiplier, nine
-carry-save layers and the layer parity into the product register's parity.
-All 16 rows of the netlist check that apply to the PE pass. A run on the
-current RTL gave exactly these figures again. Synthesis and timing take under
-3 minutes on an idle machine and took 7 on a loaded one.
+All 1,982 endpoints meet 2,083 ps, the worst by 172.6 ps. The worst path
+runs from ``fix_resolve_qf1`` through the buffered select of the adders'
+operands, the second quotient adder and the wide compare into ``err_qadd``. The PE-local
+checks (parity of the fix-pass quotient and of link word 0, the valid flag
+predictions and the word count copies) added 1,063 cells against the last
+documented run (60,951), about 1.7%, of which 159 are in ``u_ctl_dup``. The
+rest is within the spread of about 800 cells that the same RTL shows between
+runs, so the share of the checks themselves is not known exactly. The error
+flags of the new checks are not among the 20 worst register groups. The
+previous run of the PE had +241.5 ps, on the product register, and the PE's
+slack is known to move by about 200 ps between runs. All 21 rows of the
+netlist check that apply to the PE pass. Synthesis and timing take under 3
+minutes on an idle machine and took 14 on a heavily loaded one.
 
 The keep list matters here. The same PE synthesized with an empty keep list
 (``make synth-pe SYN_KEEP=``) loses ``lkb_mmqadd`` and ``lkb_mmpe_ctl_dup``
