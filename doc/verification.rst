@@ -65,7 +65,8 @@ Target                         Contents
                                MM, PROD, PRODNT, pass schedule, fault probes
                                (fix bus stuck at the array register and at the PE
                                inputs, a fault only in fix passes, counter copies,
-                               bypass parity, MM len_b).
+                               bypass parity, MM len_b, and the PE's fix-pass
+                               quotient, link word 0, valid flags and word counts).
 ``test-datapath-reduced``,     lkb_mmarray, lkb_fadd and lkb_resid together against
 ``test-datapath-full``         a model of the algorithm: MM at s = 1 to 128 with all,
                                all but one and two active PEs, long A, product mode,
@@ -93,7 +94,9 @@ Target                         Contents
                                step frame, job word, prepared descriptor and state
                                code, the retry of one chain of an RSA_CRT pair
                                after a PE, ring buffer, feed, fix bus, result word,
-                               tag or ECC alarm, aborts and lock.
+                               tag or ECC alarm, flips of a PE's fix-pass quotient,
+                               link word 0, valid flags and word counts, aborts and
+                               lock.
 ``test-top-retry``             The retry of one chain at the top level, written
                                from the specification: a sequencer alarm around
                                the retry, PE errors of both chains in one cycle,
@@ -152,14 +155,16 @@ Same, s = 64                               210 to 233       328         ``test-d
                                            cycles
 Retry of both after a full flush, s = 32   131 cycles       226         ``test-datapath-full``
 Retry of both after a full flush, s = 64   235 cycles       328         ``test-datapath-full``
-Stuck-at detection coverage, one PE        99.14%           99%         ``detect-pe``
+Stuck-at detection coverage, one PE        99.95% on a      99%         ``detect-pe``
+(run stopped, see below)                   sample of
+                                           49,110 faults
 Stuck-at detection coverage, lkb_fadd      100.00% on a     99%         ``detect-fadd``
 with its downstream checks                 sample of
                                            24,570 faults
 Transient recovery of alarmed RSA-2048     339 of 342       95%         ``campaign-recovery``
 runs, 2,000 flips                          (99.1%)
 lkb_fadd alone, worst slack at 480 MHz     +266.8 ps        0           ``synth-fadd``
-One PE alone, worst slack at 480 MHz       +241.5 ps        0           ``synth-pe``
+One PE alone, worst slack at 480 MHz       +172.6 ps        0           ``synth-pe``
 Reduced top level, worst slack at 480 MHz  +210.6 ps        0           ``synth-reduced``
 Whole design, worst slack at 480 MHz       +88.7 ps         0           ``synth``
 =========================================  ===============  ==========  ====================
@@ -329,13 +334,33 @@ and not as detected. That makes the figure a lower bound.
 
 The PE is PE 16 of the full-size array, recorded in test ``detect`` (six
 MONTMUL jobs at random lengths, two of them putting the fix pass in PE 16,
-and one MODEXP, 16,373 cycles). Its netlist has 390,868 faults, 306,012 after
-collapsing, and the coverage is 99.14%, which meets the target: 69,378
-detected, 601 missed, 81,676 with no effect (518 of them on pins with no path
-to an output or a flop) and 154,357 alarm only. The run took 32 minutes on
-three cores. Most misses are on the fix-pass quotient register ``qf_data``
-and on the valid flags of the links, results and quotients, whose checks lie
-outside the PE.
+and one MODEXP, 16,373 cycles). With the PE-local checks (``design.rst``)
+its netlist has 397,882 faults, 311,458 after collapsing. The run of
+``make detect-pe`` on this whole list did not finish on a heavily loaded
+machine, where it was stopped after about a fifth of the list. The report
+written with ``--report-only`` from the first 49,110 faults, done after 82
+minutes, is the figure given here. Because the run takes the faults in a
+seeded random order, they are a random sample of the list. On them the
+coverage is 99.95%: 11,097
+detected, 5 missed, 13,404 with no effect and 24,604 alarm only. With 5
+misses in 11,102 faults that corrupt a result, the 95% upper bound on the
+share of misses is about 0.1%, so the whole list is expected to meet the
+target, but that is an estimate and not the measured figure. Two of the
+five misses are on the retirement gate of the result and quotient flags,
+which the flag predictions share with the flags they check, and the others
+are on ``qf_data``, the emit count and ``a_reg``.
+
+``make detect-pe`` prints the report with every miss and writes it to
+``build/detect/pe.report``. A stopped run resumes from
+``build/detect/pe.results``, and ``scripts/detect.py`` with
+``--report-only`` and the same arguments writes the report of the faults
+done so far, marked as incomplete.
+
+Before the PE-local checks, the whole list of the PE's netlist (390,868
+faults, 306,012 after collapsing) gave 99.14%: 69,378 detected, 601 missed,
+81,676 with no effect and 154,357 alarm only, in 32 minutes on three cores.
+Most of those misses were on ``qf_data`` and on the valid flags of the links,
+results and quotients, whose checks then lay outside the PE.
 
 lkb_fadd is measured together with the units that check its results.
 The wrapper's own timing report is not a figure of the design, because the
@@ -484,12 +509,11 @@ not built yet, or a weakness found by a probe or by reasoning.
   differs has no test with two multiplications in flight. A stuck input net
   ahead of both copies (a ``rd_data`` bit, for example) corrupts both alike
   and is seen only by lkb_resid.
-- The PE meets the detection target (99.14%), but 601 faults are missed.
-  Inside the PE, ``qf_data_reg`` has no parity, the valid flags and
-  ``u_ctl.emit_words_reg`` have no check, ``u_ctl.words`` is an input of the
-  duplicate control so the duplicate cannot see a fault on it, and link word
-  0 to the next PE has no parity check. The PE trace has no retired
-  neighbour.
+- ``make detect-pe`` on the PE with its local checks did not finish. It
+  simulated 49,110 of the 311,458 collapsed faults (a random sample) and
+  was stopped, so the PE's coverage of 99.95% is measured on that sample
+  only. The five misses of the sample are listed above. The PE trace has no
+  retired neighbour.
 - A double flip in lkb_seq's job word still ends the job with FAULT under its
   own tag and with its own slot cleared, although the complemented copy
   could let it recover. A prepared descriptor flipped in its own issue cycle
@@ -503,10 +527,11 @@ not built yet, or a weakness found by a probe or by reasoning.
   before placement, on the path from the retirement mask to the AXI4 window
   (``doc/synthesis.rst``). The PE's slack moves by about 200 ps between runs
   of nearly the same RTL, so the margin is not reliable.
-- One PE synthesizes to about 61,000 cells, so the 32 PEs are about
-  2 million cells against the architecture's estimate of about 300,000 for
-  the whole array. The kept checker of the product tree (28,024 cells) is
-  larger than the tree it checks (12,655). lkb_fadd doubles with its second
+- One PE synthesizes to about 62,000 cells (62,014 with the PE-local
+  checks, ``make synth-pe``), so the 32 PEs are about 2 million cells
+  against the architecture's estimate of about 300,000 for the whole array.
+  The kept checker of the product tree (28,024 cells) is larger than the
+  tree it checks (12,641). lkb_fadd doubles with its second
   copy, from about 12,300 to 25,039 cells (``make synth-fadd``).
 - Hold is not checked, and ``make pnr`` and the gate-level check from X have
   not been run.
@@ -522,8 +547,24 @@ not built yet, or a weakness found by a probe or by reasoning.
   pass names the chain of that PE's last pass, which may be the other chain.
   Such an error is tied to one chain only while one schedule has run alone
   for three cycles.
-- The PE's counter copies do not report a flip while the counter is idle; the
-  next pass reloads both.
+- The PE's counter and word count copies do not report a flip while the
+  counter is idle; the next pass reloads both.
+- The valid flag predictions of the PE use the main pass counters, so a
+  fault in those counters is reported by the counter compare as ARR_CTL,
+  which names no PE, and not as PE_REG. A flip of the first operand valid
+  flag raises a second PE_REG alarm a cycle later from the second stage, with
+  the next word, so the error log holds two RETRY entries for one flip
+  (``test-top-fault`` ``pe_valid_flip``). The job recovers.
+- A link valid flag stuck at 0 in the last PE before the ring buffer is
+  reported first as ARR_CTL by the array's ring checks, a cycle before the
+  PE's flag check reports (seen in ``mmarray_smoke`` at the formal size, two
+  PEs), so a permanent fault there does not retire that PE. The unit test
+  therefore sticks the flag in PE 0.
+- Link word 0 is checked by the PE that takes it, so a fault on the link
+  wires between two active PEs names the receiving PE, as the accumulate
+  tree's operand check does for the later words. The array's own copy of
+  the fix-pass quotient (``qf_data_reg`` of lkb_mmarray) has no parity and
+  is seen only by lkb_resid's end check.
 - NINV has no residue prediction. A fault inside lkb_fadd on N' is caught by
   the copy compare. A write fault on N' after lkb_fadd's port is caught by
   the PRODNT that follows, which retries the PRODNT rather than the NINV, so

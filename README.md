@@ -110,9 +110,9 @@ equivalence only (`make formal`, outside CI).
 | Retry of both multiplications after a full flush, s = 32 and s = 64 | 131 and 235 cycles | 226 and 328 | `make test-datapath-full` |
 | Transient recovery after an alarm, RSA-2048, 2,000 flips | 339 of 342 (99.1%) | 95% | `make campaign-recovery` |
 | Retry cost in the recovery campaign, worst run | 210 cycles | 226 | `make campaign-recovery` |
-| Stuck-at detection coverage, one PE | 99.14% | 99% | `make detect-pe` |
+| Stuck-at detection coverage, one PE (random sample of 49,110 of 311,458 faults; the whole-list run did not finish) | 99.95% | 99% | `make detect-pe` |
 | Stuck-at detection coverage, lkb_fadd with its downstream checks (sample of 24,570 faults) | 100.00% | 99% | `make detect-fadd` |
-| One PE alone, worst slack at 480 MHz, slow corner, before placement | +241.5 ps | 0 | `make synth-pe` |
+| One PE alone, worst slack at 480 MHz, slow corner, before placement | +172.6 ps | 0 | `make synth-pe` |
 | Reduced top level (4 PEs), worst slack at 480 MHz | +210.6 ps | 0 | `make synth-reduced` |
 | Whole design, worst slack at 480 MHz | +88.7 ps | 0 | `make synth` |
 | Whole design, cells | 2,189,729 | | `make synth` |
