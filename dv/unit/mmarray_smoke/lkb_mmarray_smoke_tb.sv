@@ -676,7 +676,7 @@ module lkb_mmarray_smoke_tb;
   // Stuck valid flags and word counts of one PE
   task automatic apply_local_fault(int id);
     case (id)
-      3: force u_mmarray.g_pe[PE_ONE].u_pe.link_valid_reg = 1'b0;
+      3: force u_mmarray.g_pe[0].u_pe.link_valid_reg = 1'b0;
       4: force u_mmarray.g_pe[PE_ONE].u_pe.link_first_reg = 1'b1;
       5: force u_mmarray.g_pe[PE_ONE].u_pe.op1_valid_reg = 1'b1;
       6: force u_mmarray.g_pe[PE_ONE].u_pe.op2_valid_reg = 1'b1;
@@ -691,7 +691,7 @@ module lkb_mmarray_smoke_tb;
 
   task automatic remove_local_fault(int id);
     case (id)
-      3: release u_mmarray.g_pe[PE_ONE].u_pe.link_valid_reg;
+      3: release u_mmarray.g_pe[0].u_pe.link_valid_reg;
       4: release u_mmarray.g_pe[PE_ONE].u_pe.link_first_reg;
       5: release u_mmarray.g_pe[PE_ONE].u_pe.op1_valid_reg;
       6: release u_mmarray.g_pe[PE_ONE].u_pe.op2_valid_reg;
@@ -910,7 +910,9 @@ module lkb_mmarray_smoke_tb;
     run_fault(15, "ring head control copy", `LKB_ASRC_ARR_CTL, 0);
     run_local_fault(1, "fix-pass quotient bit", -1, -1);
     run_local_fault(2, "link word 0 bit into a PE", PE_TWO, 0);
-    run_local_fault(3, "link valid stuck at 0", PE_ONE, -1);
+    // PE 0, because a missing word from the last PE is seen by the ring buffer's count a cycle
+    // before the flag check reports
+    run_local_fault(3, "link valid stuck at 0", 0, -1);
     run_local_fault(4, "link first stuck at 1", PE_ONE, -1);
     run_local_fault(5, "first operand valid stuck at 1", PE_ONE, -1);
     run_local_fault(6, "second operand valid stuck at 1", PE_ONE, -1);
