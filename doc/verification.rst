@@ -337,7 +337,8 @@ MONTMUL jobs at random lengths, two of them putting the fix pass in PE 16,
 and one MODEXP, 16,373 cycles). With the PE-local checks (``design.rst``)
 its netlist has 397,882 faults, 311,458 after collapsing. The run of
 ``make detect-pe`` on this whole list did not finish on a heavily loaded
-machine, where it was stopped after about a fifth of the list. The report
+machine, where it was stopped after 73,676 faults, about a quarter of the
+list, in 100 minutes. The report
 written with ``--report-only`` from the first 49,110 faults, done after 82
 minutes, is the figure given here. Because the run takes the faults in a
 seeded random order, they are a random sample of the list. On them the
