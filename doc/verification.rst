@@ -338,18 +338,16 @@ and one MODEXP, 16,373 cycles). With the PE-local checks (``design.rst``)
 its netlist has 397,882 faults, 311,458 after collapsing. The run of
 ``make detect-pe`` on this whole list did not finish on a heavily loaded
 machine, where it was stopped after 73,676 faults, about a quarter of the
-list, in 100 minutes. The report
-written with ``--report-only`` from the first 49,110 faults, done after 82
-minutes, is the figure given here. Because the run takes the faults in a
-seeded random order, they are a random sample of the list. On them the
-coverage is 99.95%: 11,097
-detected, 5 missed, 13,404 with no effect and 24,604 alarm only. With 5
+list, in 100 minutes. The report written with ``--report-only`` from the
+first 49,110 faults, done after 82 minutes, is the figure given here.
+Because the run takes the faults in a seeded random order, they are a random
+sample of the list. On them the coverage is 99.95%: 11,097 detected, 5 missed, 13,404 with no effect and 24,604 alarm only. With 5
 misses in 11,102 faults that corrupt a result, the 95% upper bound on the
 share of misses is about 0.1%, so the whole list is expected to meet the
-target, but that is an estimate and not the measured figure. Two of the
-five misses are on the retirement gate of the result and quotient flags,
-which the flag predictions share with the flags they check, and the others
-are on ``qf_data``, the emit count and ``a_reg``.
+target, but that is an estimate and not the measured figure. Three of the
+five misses are on the inverted ``retired`` input and its buffer, which gate
+the starts and the outgoing flags for the main logic and the predictions
+alike, and the other two are on ``qf_data`` and ``a_reg``.
 
 ``make detect-pe`` prints the report with every miss and writes it to
 ``build/detect/pe.report``. A stopped run resumes from
