@@ -31,6 +31,10 @@ UNIT_TESTS :=
 TOP_TESTS :=
 CI_FIRST :=
 
+# Targets of make ci. A fragment that adds a target to CI appends it here
+# (CI_TARGETS += formal-ci), and CI_FIRST names the builds to start first.
+CI_TARGETS := test mutants lint elab
+
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
 -include dv/campaign/campaign.mk
@@ -65,8 +69,8 @@ elab-%:
 clean:
 	rm -rf $(BUILD)
 
-# What CI runs. The four targets run side by side under make -j, and the two
-# full-size models come first because they are the longest builds.
+# What CI runs. The targets run side by side under make -j, and the longest
+# builds come first.
 .PHONY: ci
-ci: $(CI_FIRST) test mutants lint elab
-	@echo "ci: lint, elab, test and mutants passed"
+ci: $(CI_FIRST) $(CI_TARGETS)
+	@echo "ci: $(CI_TARGETS) passed"

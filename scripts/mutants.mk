@@ -4,7 +4,7 @@ MUTANT_UNITS ?= opmem regs fmgr seq mmarray fadd resid
 MUTANT_ROWS := $(shell python3 scripts/mutants.py ids --units "$(MUTANT_UNITS)")
 MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 
-.PHONY: mutants mutants-draw
+.PHONY: mutants mutants-draw mutants-checkers
 
 # One make target per row, so that the rows share the cores with everything
 # else, and then one report that fails unless every row is killed, waived or
@@ -23,3 +23,13 @@ $(foreach row,$(MUTANT_ROWS),$(eval mutant-run-$(subst :,: | ,$(row))))
 # until every unit has its share again
 mutants-draw:
 	python3 scripts/mutants.py draw
+
+# Checker rows: one per alarm source, each run against its own fault test, outside CI.
+# Every row builds a reduced top-level or datapath model of its own.
+CHECKER_IDS := $(shell python3 scripts/mutants.py ids --group checkers)
+
+mutants-checkers: $(addprefix mutant-checker-run-,$(CHECKER_IDS))
+	python3 scripts/mutants.py report --group checkers --build $(BUILD)
+
+mutant-checker-run-%:
+	@python3 scripts/mutants.py run --group checkers --ids $* --build $(BUILD)

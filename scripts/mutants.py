@@ -73,6 +73,21 @@ SKIP = re.compile(
     r"else\s*$|generate|endgenerate|genvar|integer|function|endfunction|default)"
 )
 
+# Rows of class "checker" each silence one alarm source. They are written by
+# hand, not drawn, run against one named fault test, and form a group of their
+# own (make mutants-checkers) outside the drawn rows and their CI shares.
+CHECKER = "checker"
+
+# A row's test is a make target, or a target and one of its tests
+# (test-top-fault:fixpass_pe). Then only that test runs, as the make targets
+# below, and its verdict files decide: a run fails when any verdict is "fail".
+SINGLE = {
+    "test-top-fault": (["top-fault-run-{test}"], ["top-reduced/test-top-fault-{test}.log"]),
+    "test-top-retry": (["top-retry-run-{test}"], ["top-reduced/test-top-retry-{test}.log"]),
+    "test-datapath-reduced": (["dp-run-reduced-{test}-%d" % seed for seed in (1, 2, 3)],
+                              ["datapath/reduced/{test}.%d.log" % seed for seed in (1, 2, 3)]),
+}
+
 # Statuses that a run records
 GONE = "line gone"
 NO_BUILD = "does not build"
@@ -145,7 +160,11 @@ def draw(args):
     until every unit has its share again. Kept rows are never changed except
     for the line number of a line that moved."""
     existing = []
+    checkers = []
     for row in read_table():
+        if row["class"] == CHECKER:
+            checkers.append(row)
+            continue
         number = locate(row)
         if number is None or row["status"] == NO_BUILD:
             print(f"row {row['id']} leaves the table: "
@@ -184,8 +203,9 @@ def draw(args):
                 "new": (body[:match.start()] + replacement + body[match.end():]).strip(),
                 "test": TESTS[unit], "status": "not run", "reason": ""})
             next_id += 1
-    write_table(existing + new_rows)
-    print(f"drew {len(new_rows)} rows into {TABLE}, which now has {len(existing) + len(new_rows)}")
+    write_table(existing + new_rows + checkers)
+    print(f"drew {len(new_rows)} rows into {TABLE}, which now has {len(existing) + len(new_rows)}"
+          f" drawn rows and {len(checkers)} checker rows")
     return 0
 
 
@@ -280,17 +300,47 @@ def classify(workdir, code):
     return "killed by " + " and ".join(sorted(kinds))
 
 
+def make_targets(test):
+    """Make targets of a row's test, and for a single test the logs whose
+    verdicts decide it."""
+    if ":" not in test:
+        return [test], []
+    target, name = test.split(":", 1)
+    if target not in SINGLE or not re.fullmatch(r"\w+", name):
+        sys.exit(f"unknown single test: {test}")
+    targets, logs = SINGLE[target]
+    return [t.format(test=name) for t in targets], [l.format(test=name) for l in logs]
+
+
+def single_code(workdir, logs):
+    """Exit code of a single-test run from its verdict files. These runs never
+    fail their make target, so a missing verdict is a failure of its own."""
+    code = 0
+    for log in logs:
+        path = os.path.join(workdir, log + ".verdict")
+        if not os.path.exists(path):
+            return 1
+        with open(path) as handle:
+            if handle.read().strip() == "fail":
+                code = 1
+    return code
+
+
 def run_one(row, args):
     workdir = os.path.abspath(os.path.join(args.build, "mutants", "m" + row["id"]))
     rtl_copy = apply(row, workdir)
     if rtl_copy is None:
         verdict, log = GONE, ""
     else:
-        command = ["make", "-s", row["test"], f"RTL_DIR={rtl_copy}", f"BUILD={workdir}"]
+        targets, logs = make_targets(row["test"])
+        command = ["make", "-s"] + targets + [f"RTL_DIR={rtl_copy}", f"BUILD={workdir}"]
         try:
             done = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
             log = done.stdout + done.stderr
-            verdict = classify(workdir, done.returncode)
+            code = done.returncode
+            if logs and code == 0:
+                code = single_code(workdir, logs)
+            verdict = classify(workdir, code)
         except subprocess.TimeoutExpired:
             verdict, log = "error: wall-clock time-out", ""
     os.makedirs(workdir, exist_ok=True)
@@ -306,12 +356,16 @@ def selected(args):
     that the table does not hold is an error, so a typo never passes as an
     empty run."""
     rows = read_table()
+    group = getattr(args, "group", "")
+    rows = [row for row in rows if (row["class"] == CHECKER) == (group == "checkers")]
     if args.ids:
         ids = set(args.ids.replace(",", " ").split())
         missing = ids - {row["id"] for row in rows}
         if missing:
             sys.exit("no mutant rows with ids: " + " ".join(sorted(missing)))
         return [row for row in rows if row["id"] in ids]
+    if group == "checkers" and not args.units:
+        return rows
     units = set(args.units.split())
     return [row for row in rows if row["unit"] in units]
 
@@ -502,11 +556,15 @@ def main():
         command.add_argument("--record", action="store_true")
         command.add_argument("--design", default="", choices=["", "formal", "reduced", "full"])
         command.add_argument("--blackbox", default="")
+        command.add_argument("--group", default="", choices=["", "checkers"])
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args)
     if args.command == "ids":
-        print(" ".join(f"{row['id']}:{row['test']}" for row in selected(args)))
+        if args.group == "checkers":
+            print(" ".join(row["id"] for row in selected(args)))
+        else:
+            print(" ".join(f"{row['id']}:{row['test']}" for row in selected(args)))
         return 0
     if args.command == "eqy":
         return eqy(args)

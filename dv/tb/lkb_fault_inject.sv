@@ -599,3 +599,91 @@ module lkb_fault_inject (
 endmodule
 
 bind lkb_tb_top lkb_fault_inject u_fault_inject (.clk(clk));
+
+// One flipped sum bit in one layer of a carry-save tree of PE 1, forced for one cycle while the
+// tree is checked. Tree 0 is the product tree, 1 the accumulate tree and 2 the high-part tree.
+`define LKB_CSA_PE lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe
+`define LKB_CSA_FORCE(path) begin value = !path; force path = value; end
+
+module lkb_csa_inject (
+    input logic clk
+);
+  import lkb_tb_pkg::*;
+
+  bit value;
+  int skipped;
+
+  function automatic bit live();
+    if (lkb_csa_ctl::tree == 0) return `LKB_CSA_PE.prod_on;
+    return `LKB_CSA_PE.acc_en;
+  endfunction
+
+  task automatic flip(int tree, int layer);
+    case (tree * 16 + layer)
+      0: `LKB_CSA_FORCE(`LKB_CSA_PE.u_prod_tree.g_layer[0].g_fa[0].s[5])
+      1: `LKB_CSA_FORCE(`LKB_CSA_PE.u_prod_tree.g_layer[1].g_fa[0].s[5])
+      2: `LKB_CSA_FORCE(`LKB_CSA_PE.u_prod_tree.g_layer[2].g_fa[0].s[5])
+      3: `LKB_CSA_FORCE(`LKB_CSA_PE.u_prod_tree.g_layer[3].g_fa[0].s[5])
+      4: `LKB_CSA_FORCE(`LKB_CSA_PE.u_prod_tree.g_layer[4].g_fa[0].s[5])
+      5: `LKB_CSA_FORCE(`LKB_CSA_PE.u_prod_tree.g_layer[5].g_fa[0].s[5])
+      6: `LKB_CSA_FORCE(`LKB_CSA_PE.u_prod_tree.g_layer[6].g_fa[0].s[5])
+      7: `LKB_CSA_FORCE(`LKB_CSA_PE.u_prod_tree.g_layer[7].g_fa[0].s[5])
+      8: `LKB_CSA_FORCE(`LKB_CSA_PE.u_prod_tree.g_layer[8].g_fa[0].s[5])
+      16: `LKB_CSA_FORCE(`LKB_CSA_PE.u_acc.u_acc_tree.g_layer[0].g_fa[0].s[5])
+      17: `LKB_CSA_FORCE(`LKB_CSA_PE.u_acc.u_acc_tree.g_layer[1].g_fa[0].s[5])
+      18: `LKB_CSA_FORCE(`LKB_CSA_PE.u_acc.u_acc_tree.g_layer[2].g_fa[0].s[5])
+      32: `LKB_CSA_FORCE(`LKB_CSA_PE.u_acc.u_hi_tree.g_layer[0].g_fa[0].s[5])
+      33: `LKB_CSA_FORCE(`LKB_CSA_PE.u_acc.u_hi_tree.g_layer[1].g_fa[0].s[5])
+      34: `LKB_CSA_FORCE(`LKB_CSA_PE.u_acc.u_hi_tree.g_layer[2].g_fa[0].s[5])
+      default: ;
+    endcase
+  endtask
+
+  task automatic unflip(int tree, int layer);
+    case (tree * 16 + layer)
+      0: release `LKB_CSA_PE.u_prod_tree.g_layer[0].g_fa[0].s[5];
+      1: release `LKB_CSA_PE.u_prod_tree.g_layer[1].g_fa[0].s[5];
+      2: release `LKB_CSA_PE.u_prod_tree.g_layer[2].g_fa[0].s[5];
+      3: release `LKB_CSA_PE.u_prod_tree.g_layer[3].g_fa[0].s[5];
+      4: release `LKB_CSA_PE.u_prod_tree.g_layer[4].g_fa[0].s[5];
+      5: release `LKB_CSA_PE.u_prod_tree.g_layer[5].g_fa[0].s[5];
+      6: release `LKB_CSA_PE.u_prod_tree.g_layer[6].g_fa[0].s[5];
+      7: release `LKB_CSA_PE.u_prod_tree.g_layer[7].g_fa[0].s[5];
+      8: release `LKB_CSA_PE.u_prod_tree.g_layer[8].g_fa[0].s[5];
+      16: release `LKB_CSA_PE.u_acc.u_acc_tree.g_layer[0].g_fa[0].s[5];
+      17: release `LKB_CSA_PE.u_acc.u_acc_tree.g_layer[1].g_fa[0].s[5];
+      18: release `LKB_CSA_PE.u_acc.u_acc_tree.g_layer[2].g_fa[0].s[5];
+      32: release `LKB_CSA_PE.u_acc.u_hi_tree.g_layer[0].g_fa[0].s[5];
+      33: release `LKB_CSA_PE.u_acc.u_hi_tree.g_layer[1].g_fa[0].s[5];
+      34: release `LKB_CSA_PE.u_acc.u_hi_tree.g_layer[2].g_fa[0].s[5];
+      default: ;
+    endcase
+  endtask
+
+  // The flip lands after the given number of checked cycles and spans one clock edge
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (!lkb_csa_ctl::armed) begin
+        skipped = 0;
+        continue;
+      end
+      if (!live()) continue;
+      if (skipped < lkb_csa_ctl::skip) begin
+        skipped++;
+        continue;
+      end
+      flip(lkb_csa_ctl::tree, lkb_csa_ctl::layer);
+      lkb_csa_ctl::fired_cycle = lkb_tb_top.ctl.cycle;
+      lkb_csa_ctl::fired = 1;
+      lkb_csa_ctl::armed = 0;
+      @(negedge clk);
+      unflip(lkb_csa_ctl::tree, lkb_csa_ctl::layer);
+    end
+  end
+endmodule
+
+`undef LKB_CSA_FORCE
+`undef LKB_CSA_PE
+
+bind lkb_tb_top lkb_csa_inject u_csa_inject (.clk(clk));

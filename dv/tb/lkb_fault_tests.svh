@@ -1779,3 +1779,74 @@ class lkb_chain_fault_tests extends lkb_fault_tests;
     endcase
   endtask
 endclass
+
+// Checker tests: each fault is seen by exactly one check, which must raise the first alarm
+
+class lkb_csa_ctl;
+  static bit armed;
+  static bit fired;
+  static int tree;
+  static int layer;
+  static int skip;
+  static longint unsigned fired_cycle;
+endclass
+
+class lkb_checker_fault_tests extends lkb_chain_fault_tests;
+
+  function new(lkb_env env, string cases_dir);
+    super.new(env, cases_dir);
+  endfunction
+
+  // A flipped sum bit of one full-adder group in every checked layer of the three trees of
+  // PE 1. The next layer takes its parity from the flipped outputs, so only the parity of the
+  // layer itself can name the fault. The job must be retried and end correctly, and the oldest
+  // entry of the error log must be a carry-save alarm of PE 1.
+  task test_csa_layers();
+    lkb_key modulus = modulus_key(128, 64);
+    int layers[3] = '{9, 3, 3};
+    string trees[3] = '{"product", "accumulate", "high-part"};
+    for (int tree = 0; tree < 3; tree++) begin
+      for (int layer = 0; layer < layers[tree]; layer++) begin
+        string what = $sformatf("%s tree layer %0d of PE 1", trees[tree], layer);
+        bit [63:0] entries[$];
+        bit [7:0] allowed[$];
+        bit [63:0] oldest;
+        env.start();
+        env.probe_percent = 20;
+        env.load_key(modulus, 0);
+        lkb_csa_ctl::fired = 0;
+        lkb_csa_ctl::tree = tree;
+        lkb_csa_ctl::layer = layer;
+        lkb_csa_ctl::skip = 40 + 7 * layer;
+        lkb_csa_ctl::armed = 1;
+        run_faulted(exp_job(modulus, layer % 3), allowed, what);
+        lkb_csa_ctl::armed = 0;
+        lkb_report::check(lkb_csa_ctl::fired, {what, ": the fault was never injected"});
+        if (!lkb_csa_ctl::fired) continue;
+        $display("%s: flipped at cycle %0d", what, lkb_csa_ctl::fired_cycle);
+        read_log(entries);
+        lkb_report::check(entries.size() != 0, {what, ": no error log entry"});
+        if (entries.size() == 0) continue;
+        oldest = entries[entries.size()-1];
+        lkb_report::check(
+            oldest[`LKB_ELOG_SRC] == `LKB_ASRC_PE_CSA && oldest[`LKB_ELOG_PE] == 1, $sformatf(
+            "%s: first alarm from source %0d PE %0d, expected source %0d PE 1",
+            what,
+            oldest[`LKB_ELOG_SRC],
+            oldest[`LKB_ELOG_PE],
+            `LKB_ASRC_PE_CSA
+            ));
+        lkb_report::check(count_action(entries, `LKB_ACT_RETRY) >= 1, {
+                          what, ": no RETRY entry in the error log"});
+        expect_regs_after(what, 0, 0);
+      end
+    end
+  endtask
+
+  task run(string name);
+    case (name)
+      "csa_layers": test_csa_layers();
+      default: super.run(name);
+    endcase
+  endtask
+endclass

@@ -1,6 +1,6 @@
 // Cycle targets of the full build, with and without a retired PE
 
-class lkb_perf_tests extends lkb_chain_fault_tests;
+class lkb_perf_tests extends lkb_checker_fault_tests;
 
   function new(lkb_env env, string cases_dir);
     super.new(env, cases_dir);
