@@ -333,7 +333,9 @@ def run_one(row, args):
         verdict, log = GONE, ""
     else:
         targets, logs = make_targets(row["test"])
-        command = ["make", "-s"] + targets + [f"RTL_DIR={rtl_copy}", f"BUILD={workdir}"]
+        # One failing run kills the mutant, so a target that runs many tests
+        # stops at the first failure when it supports STOP_AT_FAIL
+        command = ["make", "-s"] + targets + [f"RTL_DIR={rtl_copy}", f"BUILD={workdir}", "STOP_AT_FAIL=1"]
         try:
             done = subprocess.run(command, capture_output=True, text=True, timeout=args.timeout)
             log = done.stdout + done.stderr

@@ -10,16 +10,14 @@ DETECT_SEED ?= 1
 DETECT_PY ?= python3
 DETECT_UNITS :=
 
-# Top-level model with the trace recorders, on the library PE of the full-size model
+# The trace recorders are built into the full-size top-level model, on its
+# library PE. They write nothing unless a run names a trace file, so test-top
+# runs the same model, and CI compiles it once.
 DETECT_REC_SRC := $(sort $(wildcard dv/detect/*.sv))
-DETECT_MODEL := $(DETECT_DIR)/top/Vlkb_tb_top
+DETECT_MODEL := $(BUILD)/top-full/Vlkb_tb_top
+TOP_FULL_EXTRA += $(DETECT_REC_SRC)
 
-$(DETECT_MODEL): $(TOP_PE_LIB) $(TOP_TB_DEPS) $(DETECT_REC_SRC)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VFLAGS) $(TOP_DEFS_full) $(filter-out %/lkb_mmpe.v,$(call TOP_FILES,full)) \
-	  $(TOP_PE_DIR)/lkb_mmpe.sv $(abspath $(TOP_PE_LIB)) $(filter-out $(TOP_PE_CHECKERS),$(TOP_CHECKERS)) \
-	  $(TOP_FULL_TB_SRC) $(DETECT_REC_SRC) --Mdir $(@D) -o Vlkb_tb_top > $(@D)/build.log 2>&1 \
-	  || (tail -n 40 $(@D)/build.log; exit 1)
+$(DETECT_MODEL): $(DETECT_REC_SRC)
 
 # $(1) unit, $(2) module, $(3) synthesis target. The unit fragment gives the rule of
 # $(DETECT_DIR)/$(1).trace, and the spec is dv/detect/$(1).json. A stopped detect-$(1) resumes
@@ -33,6 +31,9 @@ $(DETECT_MODEL): $(TOP_PE_LIB) $(TOP_TB_DEPS) $(DETECT_REC_SRC)
 define detect_unit
 DETECT_UNITS += $(1)
 DETECT_NETLIST_$(1) := $$(abspath $$(BUILD))/syn/$(2)/results/asap7/$(2)/base/1_2_yosys.v
+
+# Synthesis runs on one core for minutes, so CI starts it first
+CI_FIRST += $$(DETECT_NETLIST_$(1))
 
 $$(DETECT_NETLIST_$(1)): $$(TOP_RTL_DEPS) $$(wildcard syn/*) $$(DETECT_DEPS_$(1))
 	$$(MAKE) $(3) || test -s $$@

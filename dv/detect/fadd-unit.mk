@@ -13,6 +13,7 @@ $(eval $(call detect_unit,fadd,lkb_fadd_detect,synth-fadd-detect))
 
 # The trace counts only when its test passes and it has every opcode
 $(DETECT_DIR)/fadd.trace: $(DETECT_MODEL)
+	@mkdir -p $(@D)
 	rm -f $@
 	$(DETECT_MODEL) +TEST=detect_fadd +SEED=$(DETECT_FADD_SEED) +TARGET=detect-fadd \
 	  +WATCHDOG=$(TOP_WATCHDOG_full) $(TOP_RUN_FLAGS) +FADD_TRACE=$@.part > $(DETECT_DIR)/fadd-trace.log 2>&1; \

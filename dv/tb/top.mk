@@ -76,10 +76,12 @@ $(TOP_PE_LIB): $(TOP_RTL_DEPS)
 	  -CFLAGS -O2 $(TOP_DEFS_full) -I$(RTL_DIR) --top-module lkb_mmpe --lib-create lkb_mmpe --prefix Vlkb_mmpe_lib \
 	  $(call TOP_FILES,full) $(TOP_CHECKERS) --Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
+# Other fragments add passive recorders to this model with TOP_FULL_EXTRA
 $(BUILD)/top-full/Vlkb_tb_top: $(TOP_PE_LIB) $(TOP_TB_DEPS)
 	$(VERILATOR) $(TOP_VFLAGS) $(TOP_DEFS_full) $(filter-out %/lkb_mmpe.v,$(call TOP_FILES,full)) \
 	  $(TOP_PE_DIR)/lkb_mmpe.sv $(abspath $(TOP_PE_LIB)) $(filter-out $(TOP_PE_CHECKERS),$(TOP_CHECKERS)) \
-	  $(TOP_FULL_TB_SRC) --Mdir $(@D) -o Vlkb_tb_top > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+	  $(TOP_FULL_TB_SRC) $(TOP_FULL_EXTRA) --Mdir $(@D) -o Vlkb_tb_top > $(@D)/build.log 2>&1 \
+	  || (tail -n 40 $(@D)/build.log; exit 1)
 
 # Known issues, listed in doc/verification.rst. A run of a test in
 # TOP_KNOWN_TARGET_MISS whose only failures are missed cycle targets, or any

@@ -46,9 +46,9 @@ DP_DEFINES_full :=
 
 # The testbench reaches inside the PEs, so the full build keeps a flat copy of
 # the PE for each of the 32 instances and cannot use the PE library of the
-# top-level model. It is the longest build in CI, so it compiles on JOBS cores
-# of its own rather than from make's job slots, and at -O1, which takes about
-# two thirds of the compile time of Verilator's -Os.
+# top-level model. It is the longest build, so it compiles on JOBS cores of its
+# own rather than from make's job slots, and at -O1, which takes about two
+# thirds of the compile time of Verilator's -Os.
 DP_CFLAGS_full := -CFLAGS -O1 --build-jobs $(JOBS)
 
 .PRECIOUS: $(DP_BUILD)/%/tb
@@ -65,7 +65,8 @@ DP_SEEDS_full := 1
 # One make target per build, test and seed, so that the runs share the cores.
 # Each run writes its verdict (pass, known or fail) next to its log and never
 # fails on its own. The test target then counts the verdicts, and any failure
-# that is not a known issue fails it.
+# that is not a known issue fails it. A mutant run sets STOP_AT_FAIL, so that
+# a failing run fails its target and no further run starts.
 DP_RUNS = $(foreach seed,$(DP_SEEDS_$(1)),$(foreach t,$(DP_TESTS),dp-run-$(1)-$(t)-$(seed)))
 
 # $(1) build, $(2) test, $(3) seed
@@ -82,7 +83,7 @@ define dp_run
 		verdict=fail; note="  FAILED"; \
 	fi; \
 	printf '%-8s %-13s seed %s  %s%s\n' $(1) $(2) $(3) "$${last:-no result line}" "$$note"; \
-	echo $$verdict > $$log.verdict
+	echo $$verdict > $$log.verdict$(if $(STOP_AT_FAIL),; [ $$verdict != fail ])
 endef
 
 dp-run-reduced-%: $(DP_BUILD)/reduced/tb
@@ -112,8 +113,10 @@ endef
 .PHONY: test-datapath test-datapath-reduced test-datapath-full
 test-datapath: test-datapath-reduced test-datapath-full
 
-UNIT_TESTS += test-datapath-reduced test-datapath-full
-CI_FIRST += $(DP_BUILD)/full/tb
+# The full build runs outside CI, because its flat model has code of its own
+# for each of the 32 PEs (118 MB of C++, about 20 minutes of processor time
+# from an empty cache). doc/verification.rst gives its last result.
+UNIT_TESTS += test-datapath-reduced
 
 test-datapath-reduced: $(call DP_RUNS,reduced)
 	$(call dp_summary,reduced)
