@@ -12,10 +12,13 @@ initial state, uses fixed seeds, and ends with a line ``N passed, M failed``.
 What CI runs
 ------------
 
-``make ci`` runs four targets side by side under ``make -j``, with the two
-full-size models started first because they take longest to build.
-``.ci/run`` installs the packages and then calls it. From a clean clone on
-eight cores it took 8 minutes 29 seconds (63 minutes of CPU time).
+``make ci`` runs the targets listed in ``CI_TARGETS`` side by side under
+``make -j``: lint, elab, test and mutants. A fragment that adds a target to CI
+appends it to that list with one line (``CI_TARGETS += formal-ci``). The
+builds listed in ``CI_FIRST`` start first: the full-size top-level model, the
+campaign model, and the two syntheses of the detection sample, which run on
+one core for several minutes each. ``.ci/run`` installs the packages and then
+calls ``make ci``. Its time is discussed under "CI time" below.
 
 ==============  ==============================================================
 Target          What it does
@@ -28,6 +31,76 @@ Target          What it does
 ``test``        Every unit and top-level test target below.
 ``mutants``     The mutant rows of every unit (all seven units' tests pass).
 ==============  ==============================================================
+
+CI time
+~~~~~~~
+
+From a clean clone with an empty ccache and an empty HOME, ``.ci/run`` took
+33 minutes on eight cores, against 8 minutes 29 seconds (63 minutes of CPU
+time) with a warm cache. Nearly all of the difference is C++ compilation of
+the Verilator models, which ccache serves in a warm run. We timed single
+targets one at a time with ``/usr/bin/time`` and an empty cache. The machine
+was shared with other builds and a layout at the time, so wall-clock times
+were inflated several times over and are not given, and the CPU times are
+probably somewhat high as well. Where a build was not timed whole, its cost
+is estimated from the size of its generated C++ at the rate we measured by
+compiling single files of the full datapath and reduced top-level models,
+8 to 12 CPU-seconds per MB (``-O0`` is no cheaper than ``-O1`` or ``-Os``
+for this code).
+
+=================================================  ============  ============================
+Item                                               CPU time      How it was found
+=================================================  ============  ============================
+Synthesis of one PE (``synth-pe``)                 251 s         timed, Yosys and ABC 224 s
+                                                                 on one core
+Synthesis of lkb_fadd and its checking units       427 s         timed, Yosys and ABC 379 s
+(``synth-fadd-detect``)                                          on one core
+Detection sample of the PE, 300 faults             209 s         timed, with flattening
+Detection sample of lkb_fadd, 300 faults           386 s         timed, with flattening
+Both detection traces                              16 s          timed
+Full-size PE library                               62 s          timed
+Full-size top-level model with the recorders       289 s         timed, 19.6 MB of C++
+Separate detection model (before this change)      about 290 s   the same sources
+Full-size datapath model                           about 20 min  118 MB of C++, estimated
+Reduced top-level model                            about 5 min   29.5 MB of C++, estimated
+One mutant row of ``test-fadd-smoke``              206 s         timed, build and run
+=================================================  ============  ============================
+
+The syntheses, the flattening and the samples are single processes, so the
+chain of lkb_fadd's synthesis and its sample is about 13.5 minutes of one
+core, the longest chain in CI. It now starts first (``CI_FIRST``). The
+detection traces are recorded by the full-size top-level model of
+``test-top``, so CI compiles that model once instead of twice. On that model
+the full-size runs of ``test-top`` pass (``mul_target``, ``rsa1024`` and
+``rsa2048``, whose RSA-2048 signature takes 324,059 cycles as before), and
+both traces were recorded with their tests passing and the samples meeting
+the target.
+``test-datapath-full`` leaves CI, because its flat model has code of its own
+for each of the 32 PEs (118 MB of C++, against 4.8 MB for the one PE of the
+library). It still runs as ``make test-datapath-full``. Its last result is
+the one in the results table above (the retry costs at s = 32 and 64) with
+``chainsrc`` as a known issue, and it was not run again for this change,
+which leaves the RTL and the datapath testbench alone. A mutant row now stops
+its datapath runs at the first failing one, which is enough for a kill.
+
+A mutant row costs nearly a whole build of its unit's testbench. A one-line
+change shifts Verilator's numbering of variables and functions through most
+of the generated files (of the 13.1 MB of C++ of two lkb_resid rows, all but
+20 kB differ), so ccache seldom serves it. The 30 drawn rows rebuild
+testbenches of 8 to 25 MB each, about 75 CPU-minutes from an empty cache,
+and stay in CI with their shares. Adding the items up, a cold run took about
+195 CPU-minutes before this change and takes about 170 after it, so on eight
+cores we expect about 22 to 25 minutes, which misses the fifteen we aimed at,
+mostly because of the mutant rebuilds. This figure is an estimate and was not
+measured: ``make ci`` was not run on this change. On two cores ``make ci``
+runs two jobs at a time, and the chains are far shorter than the whole, so the
+time is about the total CPU time over two: about 85 minutes, under the
+120-minute limit of CI, but with less margin than we would like.
+
+Longer items that CI leaves out: ``test-datapath-full``, ``test-top-perf``,
+``mmarray_smoke_full``, ``campaign-recovery``, ``detect``,
+``mutants-checkers`` and ``make formal``, each with its last result in this
+document.
 
 Test targets
 ------------
@@ -76,7 +149,8 @@ Target                         Contents
                                and uncorrectable slot tags, one forced fault
                                per check domain, and the retry of one chain of a
                                pair with the real lkb_fmgr (``chainretry``), whose
-                               cost is checked against the limit.
+                               cost is checked against the limit. The full build
+                               runs outside CI (see "CI time").
 ``test-top``                   lkb_top in the reduced build (4 PEs, 16 words): register
                                rules, RSA_CRT with plain and blinded exponents, all
                                lengths, corner cases, random jobs, queue, zeroize,
@@ -93,7 +167,9 @@ Target                         Contents
                                step frame, job word, prepared descriptor and state
                                code, the retry of one chain of an RSA_CRT pair
                                after a PE, ring buffer, feed, fix bus, result word,
-                               tag or ECC alarm, aborts and lock.
+                               tag or ECC alarm, aborts and lock, and a flip in
+                               every checked carry-save layer of a PE, which must
+                               raise the carry-save alarm first.
 ``test-top-retry``             The retry of one chain at the top level, written
                                from the specification: a sequencer alarm around
                                the retry, PE errors of both chains in one cycle,
@@ -122,6 +198,8 @@ Target                         Contents
 ``detect``                     Outside CI: detection coverage of the whole fault
                                list of one PE and of lkb_fadd (below).
                                ``detect-pe`` and ``detect-fadd`` run one unit.
+``mutants-checkers``           Outside CI: the mutant rows that silence one alarm
+                               source each, against their fault tests (below).
 =============================  ====================================================
 
 Measured results
@@ -381,7 +459,9 @@ single copy gave 39.63%, 1,325 of its 1,375 detections by lkb_resid, against
 
 CI runs ``make detect-sample``, 300 faults of each unit drawn with a fixed
 seed, and fails if either misses the target or its fault-free machine does
-not reproduce the trace. On the final RTL the lkb_fadd sample has 8 faults
+not reproduce the trace. Both traces are recorded by the full-size top-level
+model of ``test-top``, whose recorders write nothing unless a run names a
+trace file. On the final RTL the lkb_fadd sample has 8 faults
 that corrupt a result, and all 8 are detected.
 
 Mutants
@@ -411,6 +491,94 @@ the ports within a few cycles of reset, and ``make formal`` fails if it ever
 stops failing. eqy does not prove the row (``python3 scripts/mutants.py eqy
 --ids 29``), because it partitions the design at the microcode word, which
 differs.
+
+Checker mutants
+~~~~~~~~~~~~~~~
+
+A second group of rows, of class ``checker`` and numbered from 36, silences
+one alarm source each, so that every check is seen to fail a test when it is
+gone. These rows are written by hand rather than drawn. They are deliberate
+test bugs like the others, applied to a copy of ``rtl/``, and they follow
+their lines by text in the same way. They are not part of the 30 drawn rows
+or their shares, and ``make mutants-checkers`` runs them, outside CI. A
+silenced check seldom lets a fault through, because a later check usually
+catches it (the end check behind the PE checks, for example), so a row's test
+must look at the alarm itself and not only at the result, and most of them
+check which source raised the first alarm. Row 69 changes the bound checker
+of lkb_opmem, whose bank-budget assertion ``test-opmem`` provokes on purpose.
+
+A row's test is either a unit target whose fault probes check the alarm
+source, or one test of a larger target, written as the target and the test.
+``test-top-fault:csa_layers`` builds the reduced top-level model on the
+mutant copy and runs that one test, and ``test-datapath-reduced:fault_tag``
+runs one datapath test on its three seeds. Such a run is killed when the
+verdict of any of its runs is a failure.
+
+The carry-save trees of a PE have 15 checked layers: nine in the product
+tree, whose last layer passes predicted parities to the register behind it,
+and three each in the accumulate and high-part trees. Each of rows 36 to 50
+turns off the group alarms of one layer of one tree. The top-level fault test
+``csa_layers`` flips one sum bit of the first full-adder group of each of
+these layers in PE 1 during a MODEXP. The next layer takes its input parity
+from the flipped outputs, so only the layer's own check can name the fault,
+and without it the per-pass residue catches the fault a few cycles later.
+The test requires a retry, the correct result and a carry-save alarm of PE 1
+as the oldest entry of the error log.
+
+=====  =================================================  ====================================  ==================================
+Row    Alarm source                                       Test                                  Result
+=====  =================================================  ====================================  ==================================
+36     Parity of product tree layer 0                     ``test-top-fault:csa_layers``         killed by testbench
+37     Parity of product tree layer 1                     ``test-top-fault:csa_layers``         not run
+38     Parity of product tree layer 2                     ``test-top-fault:csa_layers``         not run
+39     Parity of product tree layer 3                     ``test-top-fault:csa_layers``         not run
+40     Parity of product tree layer 4                     ``test-top-fault:csa_layers``         not run
+41     Parity of product tree layer 5                     ``test-top-fault:csa_layers``         not run
+42     Parity of product tree layer 6                     ``test-top-fault:csa_layers``         not run
+43     Parity of product tree layer 7                     ``test-top-fault:csa_layers``         not run
+44     Parity of product tree layer 8                     ``test-top-fault:csa_layers``         killed by testbench
+45     Parity of accumulate tree layer 0                  ``test-top-fault:csa_layers``         not run
+46     Parity of accumulate tree layer 1                  ``test-top-fault:csa_layers``         not run
+47     Parity of accumulate tree layer 2                  ``test-top-fault:csa_layers``         not run
+48     Parity of high-part tree layer 0                   ``test-top-fault:csa_layers``         not run
+49     Parity of high-part tree layer 1                   ``test-top-fault:csa_layers``         not run
+50     Parity of high-part tree layer 2                   ``test-top-fault:csa_layers``         not run
+51     Per-pass residue of the PE                         ``mmarray_smoke-reduced``             killed by testbench
+52     Fix-pass residue of the PE                         ``test-top-fault:fixpass_pe``         killed by testbench
+53     Duplicate of the quotient adder                    ``mmarray_smoke-reduced``             killed by testbench
+54     End check of a multiplication (A*B + Q*N = T*R)    ``test-resid-smoke``                  killed by testbench
+55     Residue prediction of a vector result              ``test-resid-smoke``                  killed by testbench
+56     Residue of a written word at the encoder           ``test-resid-smoke``                  not run
+57     Slot tag check of a read stream                    ``test-datapath-reduced:fault_tag``   killed by testbench
+58     Lockstep compare of lkb_fadd                       ``test-fadd-smoke``                   killed by testbench
+59     lkb_seq count of operations in flight, copy        ``test-seq``                          killed by testbench
+60     lkb_seq verification flags and their copies        ``test-top-fault:seq_issue``          killed by testbench
+61     lkb_seq flight records and their mirror            ``test-seq``                          killed by testbench
+62     lkb_seq prepared descriptor and step state         ``test-seq``                          not run
+63     lkb_seq step counters and their copies             ``test-seq``                          not run
+64     lkb_seq microcode word and its twin                ``test-seq``                          not run
+65     lkb_seq step frame and its mirror                  ``test-top-fault:seq_frame``          not run
+66     lkb_seq exponent window decoders                   ``test-seq``                          not run
+67     SECDED of the lkb_seq job word                     ``test-seq``                          killed by testbench
+68     SECDED of the operand memory                       ``test-opmem``                        killed by testbench
+69     Bank budget of the operand memory (assertion)      ``test-opmem``                        killed by testbench
+70     Parity of the ring buffer                          ``mmarray_smoke-reduced``             killed by testbench
+71     Ring buffer control and its copies                 ``mmarray_smoke-reduced``             killed by testbench
+=====  =================================================  ====================================  ==================================
+
+On this change 17 of the 36 rows were run, one at a time, and 17 of them are
+killed. Rows 37 to 43, 45 to 50, 56, 62 to 66 were not run for lack of time;
+they are listed as not run in the table and under known issues, and ``make
+mutants-checkers`` runs them.
+
+Rows 60 and 65 survived ``test-seq``, the test first named for them. Its
+upsets do not reach the verification flags of an operation in flight (row
+60), and every case of it passed with the frame alarm off (row 65, cause not
+traced). Row 60 now names ``test-top-fault:seq_issue``, which flips the
+verification flag of a multiplication in flight and kills the row: the job
+ends in VERIFY instead of being retried. Row 65 now names
+``test-top-fault:seq_frame``, which flips each frame register and expects the
+frame alarm, and its run against that test had not finished (known issues).
 
 Known issues
 ------------
@@ -552,7 +720,17 @@ not built yet, or a weakness found by a probe or by reasoning.
 - The full-size top model verilates the PE as a library, which testbench code
   cannot reach into, so it has no fault injector and the fault tests run in
   the reduced build. The full-size datapath model stays flat for the same
-  reason and is the longest build in CI.
+  reason. It is the longest build, so ``test-datapath-full`` runs outside CI.
+- A cold CI run is estimated at 22 to 25 minutes on eight cores and about 85
+  on two (see "CI time"), over the fifteen minutes aimed at on eight. Each of
+  the 30 drawn mutant rows rebuilds its unit's testbench almost whole, about
+  75 CPU-minutes in all from an empty cache. ``make ci`` itself was not run
+  after the change.
+- Checker mutant rows 37 to 43, 45 to 50, 56, 62 to 66 were not run on this
+  change and are listed as not run in ``dv/mutants/mutants.tsv``.
+- Checker mutant row 65 (the step frame mirror of lkb_seq) survived
+  ``test-seq``. Its run against ``test-top-fault:seq_frame`` had not finished
+  when this was written.
 - Not built yet: line and branch coverage, the layout (``make pnr``) and the
   gate-level check from X. SymbiYosys proofs cover the job queues, release
   gating and the equivalence of mutant row 29 only.

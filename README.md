@@ -47,7 +47,9 @@ the `cryptography`, `kyupy` and `numba` packages, OpenSSL's libcrypto headers
 (`libssl-dev`), ccache, and the OpenROAD flow scripts with the ASAP7 platform
 in `$FLOW_HOME`, because the detection sample synthesizes one PE, and
 lkb_fadd with the units that check it.
-`.ci/run` installs the packages and then runs it.
+`.ci/run` installs the packages and then runs it. The full-size datapath
+test (`make test-datapath-full`) and the mutants that silence each checker
+(`make mutants-checkers`) run outside CI.
 
 ## Features and status
 
