@@ -557,7 +557,7 @@ Row    Alarm source                                       Test                  
 62     lkb_seq prepared descriptor and step state         ``test-seq``                          not run
 63     lkb_seq step counters and their copies             ``test-seq``                          not run
 64     lkb_seq microcode word and its twin                ``test-seq``                          not run
-65     lkb_seq step frame and its mirror                  ``test-top-fault:seq_frame``          not run
+65     lkb_seq step frame and its mirror                  ``test-top-fault:seq_frame``          killed by testbench
 66     lkb_seq exponent window decoders                   ``test-seq``                          not run
 67     SECDED of the lkb_seq job word                     ``test-seq``                          killed by testbench
 68     SECDED of the operand memory                       ``test-opmem``                        killed by testbench
@@ -566,10 +566,10 @@ Row    Alarm source                                       Test                  
 71     Ring buffer control and its copies                 ``mmarray_smoke-reduced``             killed by testbench
 =====  =================================================  ====================================  ==================================
 
-On this change 17 of the 36 rows were run, one at a time, and 17 of them are
-killed. Rows 37 to 43, 45 to 50, 56, 62 to 66 were not run for lack of time;
-they are listed as not run in the table and under known issues, and ``make
-mutants-checkers`` runs them.
+On this change 18 of the 36 rows were run, one at a time, and 18 of them are
+killed. Rows 37 to 43, 45 to 50, 56, 62 to 64 and 66 were not run for lack of
+time; they are listed as not run in the table and under known issues, and
+``make mutants-checkers`` runs them.
 
 Rows 60 and 65 survived ``test-seq``, the test first named for them. Its
 upsets do not reach the verification flags of an operation in flight (row
@@ -578,7 +578,7 @@ traced). Row 60 now names ``test-top-fault:seq_issue``, which flips the
 verification flag of a multiplication in flight and kills the row: the job
 ends in VERIFY instead of being retried. Row 65 now names
 ``test-top-fault:seq_frame``, which flips each frame register and expects the
-frame alarm, and its run against that test had not finished (known issues).
+frame alarm, and that test kills it.
 
 Known issues
 ------------
@@ -726,11 +726,8 @@ not built yet, or a weakness found by a probe or by reasoning.
   the 30 drawn mutant rows rebuilds its unit's testbench almost whole, about
   75 CPU-minutes in all from an empty cache. ``make ci`` itself was not run
   after the change.
-- Checker mutant rows 37 to 43, 45 to 50, 56, 62 to 66 were not run on this
-  change and are listed as not run in ``dv/mutants/mutants.tsv``.
-- Checker mutant row 65 (the step frame mirror of lkb_seq) survived
-  ``test-seq``. Its run against ``test-top-fault:seq_frame`` had not finished
-  when this was written.
+- Checker mutant rows 37 to 43, 45 to 50, 56, 62 to 64 and 66 were not run on
+  this change and are listed as not run in ``dv/mutants/mutants.tsv``.
 - Not built yet: line and branch coverage, the layout (``make pnr``) and the
   gate-level check from X. SymbiYosys proofs cover the job queues, release
   gating and the equivalence of mutant row 29 only.
