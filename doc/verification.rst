@@ -554,9 +554,9 @@ Row    Alarm source                                       Test                  
 59     lkb_seq count of operations in flight, copy        ``test-seq``                          killed by testbench
 60     lkb_seq verification flags and their copies        ``test-top-fault:seq_issue``          killed by testbench
 61     lkb_seq flight records and their mirror            ``test-seq``                          killed by testbench
-62     lkb_seq prepared descriptor and step state         ``test-seq``                          not run
-63     lkb_seq step counters and their copies             ``test-seq``                          not run
-64     lkb_seq microcode word and its twin                ``test-seq``                          not run
+62     lkb_seq prepared descriptor and step state         ``test-seq``                          survived
+63     lkb_seq step counters and their copies             ``test-seq``                          survived
+64     lkb_seq microcode word and its twin                ``test-seq``                          survived
 65     lkb_seq step frame and its mirror                  ``test-top-fault:seq_frame``          killed by testbench
 66     lkb_seq exponent window decoders                   ``test-seq``                          not run
 67     SECDED of the lkb_seq job word                     ``test-seq``                          killed by testbench
@@ -566,10 +566,12 @@ Row    Alarm source                                       Test                  
 71     Ring buffer control and its copies                 ``mmarray_smoke-reduced``             killed by testbench
 =====  =================================================  ====================================  ==================================
 
-On this change 18 of the 36 rows were run, one at a time, and 18 of them are
-killed. Rows 37 to 43, 45 to 50, 56, 62 to 64 and 66 were not run for lack of
-time; they are listed as not run in the table and under known issues, and
-``make mutants-checkers`` runs them.
+On this change 21 of the 36 rows were run, one at a time. 18 of them are
+killed, and rows 62, 63 and 64 (the prepared descriptor compare, the step
+counter copies and the microcode twin of lkb_seq) survive ``test-seq``. Rows
+37 to 43, 45 to 50, 56 and 66 were not run for lack of time; they are listed
+as not run in the table and under known issues, and ``make mutants-checkers``
+runs them.
 
 Rows 60 and 65 survived ``test-seq``, the test first named for them. Its
 upsets do not reach the verification flags of an operation in flight (row
@@ -726,8 +728,14 @@ not built yet, or a weakness found by a probe or by reasoning.
   the 30 drawn mutant rows rebuilds its unit's testbench almost whole, about
   75 CPU-minutes in all from an empty cache. ``make ci`` itself was not run
   after the change.
-- Checker mutant rows 37 to 43, 45 to 50, 56, 62 to 64 and 66 were not run on
-  this change and are listed as not run in ``dv/mutants/mutants.tsv``.
+- Checker mutant rows 62, 63 and 64 survive ``test-seq``: with the compare of
+  the prepared descriptor, the copies of the step counters or the microcode
+  twin of lkb_seq turned off, every case still passes, so that test cannot
+  fail for them. A test that kills each (a flip of the register against its
+  copy, expecting the SEQ alarm first, as ``seq_issue`` and ``seq_frame`` do
+  for other registers) has not been written or tried yet.
+- Checker mutant rows 37 to 43, 45 to 50, 56 and 66 were not run on this
+  change and are listed as not run in ``dv/mutants/mutants.tsv``.
 - Not built yet: line and branch coverage, the layout (``make pnr``) and the
   gate-level check from X. SymbiYosys proofs cover the job queues, release
   gating and the equivalence of mutant row 29 only.
