@@ -20,7 +20,7 @@ TOP_FAULT_TESTS := transient_precompute transient_exponent transient_verify tran
   transient_fadd transient_retry retire retire_second fixbus abort_lock abort_release r1_iter r2_exponent \
   r2_length r3_sweep r4_fadd r5_tag selects selects_crt reset_sweep fixbus_perm fixpass_pe len_flip \
   tagvalid_flip wrpath_flip vec_faults fadd_ctl mm_lenb seq_frame seq_job \
-  seq_issue seq_state chain_retry chain_sources
+  seq_issue seq_state chain_retry chain_sources csa_layers
 TOP_FAULT_TESTS += pe_qf_flip pe_link0_flip pe_valid_flip pe_emit_words_flip pe_words_flip
 TOP_RETRY_TESTS := retry_rollback retry_two_chains retry_other_pe retry_same_pe retry_third \
   retry_permanent retry_permanent_start retry_last_mm retry_soak_a retry_soak_b retry_soak_c \
@@ -79,10 +79,12 @@ $(TOP_PE_LIB): $(TOP_RTL_DEPS)
 	  -CFLAGS -O2 $(TOP_DEFS_full) -I$(RTL_DIR) --top-module lkb_mmpe --lib-create lkb_mmpe --prefix Vlkb_mmpe_lib \
 	  $(call TOP_FILES,full) $(TOP_CHECKERS) --Mdir $(@D) > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
 
+# Other fragments add passive recorders to this model with TOP_FULL_EXTRA
 $(BUILD)/top-full/Vlkb_tb_top: $(TOP_PE_LIB) $(TOP_TB_DEPS)
 	$(VERILATOR) $(TOP_VFLAGS) $(TOP_DEFS_full) $(filter-out %/lkb_mmpe.v,$(call TOP_FILES,full)) \
 	  $(TOP_PE_DIR)/lkb_mmpe.sv $(abspath $(TOP_PE_LIB)) $(filter-out $(TOP_PE_CHECKERS),$(TOP_CHECKERS)) \
-	  $(TOP_FULL_TB_SRC) --Mdir $(@D) -o Vlkb_tb_top > $(@D)/build.log 2>&1 || (tail -n 40 $(@D)/build.log; exit 1)
+	  $(TOP_FULL_TB_SRC) $(TOP_FULL_EXTRA) --Mdir $(@D) -o Vlkb_tb_top > $(@D)/build.log 2>&1 \
+	  || (tail -n 40 $(@D)/build.log; exit 1)
 
 # Known issues, listed in doc/verification.rst. A run of a test in
 # TOP_KNOWN_TARGET_MISS whose only failures are missed cycle targets, or any
