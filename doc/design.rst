@@ -540,6 +540,26 @@ changes the mask only while the array is idle and never leaves fewer than one
 PE active. A mask with no active PE makes every operation raise ``ARR_CTL``
 and run no pass.
 
+The mask reaches the array and lkb_regs (the RETIRED register) through a copy
+of its own next to each of them (``lkb_mask_copy``, instances ``u_arr_mask``
+and ``u_regs_mask`` of lkb_top), so no path from lkb_fmgr's mask register
+crosses the chip into logic. Each copy is reloaded every cycle together with
+a complemented twin, and a copy that disagrees with its twin raises
+``ARR_CTL`` one cycle later, with DETAIL bit 15 for the array's copy and bit
+14 for the registers' copy. The alarm names no chain, so it flushes the
+datapath and the operations in flight are retried, and between jobs it is
+only logged. An alarm of the array in the same cycle goes to lkb_fmgr in its
+place and flushes the datapath just the same.
+
+A copy lags the mask by one cycle. lkb_fmgr changes the mask in the cycle
+before it pulses ``op_retry``, and lkb_seq issues nothing in the cycle of
+``op_retry``, so the first issue after a retirement meets the new mask in the
+array's copy and waits for ``ready``. A flipped copy lasts one cycle. In that
+cycle ``ready`` is low, and if the array is idle its ``mask_reg`` takes the
+wrong mask for one cycle and then the right one again, so no operation runs
+on a wrong mask. The copies do not cover a fault in lkb_fmgr's own mask
+register or on the wire to them, which both copy and twin would load alike.
+
 A retired PE costs one iteration per round. A 2,048-bit MM with one PE retired
 runs 67 iterations in rounds of 31, 31 and 5 and then the fix pass, against
 32, 32 and 3 with every PE, because the round length stays at 67 cycles.
@@ -620,7 +640,8 @@ and at the fix PE's input
 Iteration and word counts,    ARR_CTL                 chain
 duplicated counters,
 lengths, issue to a busy
-chain
+chain, retirement mask
+copies (in lkb_top)
 ============================  ======================  ==============================
 
 Only the first four may lead to retirement. The chain of a PE alarm is the

@@ -317,7 +317,9 @@ Bits     Field       Meaning
 12:8     PE          PE index, for PE sources
 20:13    WORD        Word index
 28:21    ITER        Iteration index
-47:32    DETAIL      Slot, step, or bank [14:12] and word address [11:0] for ECC
+47:32    DETAIL      Slot, step, or bank [14:12] and word address [11:0] for ECC.
+                     For ARR_CTL, bit 15 or 14 marks a retirement mask copy of
+                     the array or of the registers that disagreed with its twin
 63:48    TAG         Tag of the running job
 =======  ==========  ==============================================================
 

@@ -93,6 +93,10 @@ or it is encoded differently from its twin. The kept modules are:
   (there are two).
 - ``lkb_fadd_guard``, the control guard of the vector unit, and the second
   ``lkb_fadd_lane`` and ``lkb_fadd_ninv``.
+- ``lkb_mask_copy``, the copy of the retirement mask at the array and at
+  lkb_regs with its complemented twin and their compare. The pair row of the
+  netlist check takes ``=`` as its width there, because the width is NUM_PE,
+  and passes when both registers have the same number of flops, at least one.
 
 The complemented copies inside one module are the counters ``iter_inv_reg``
 and ``res_count_inv_reg`` of ``lkb_mmsched``. A counter copy that counts from
@@ -135,6 +139,9 @@ alarm     module, output                     every bit of the output is driven b
 pair      module, two registers, width       both registers are in the netlist with exactly
                                              ``width`` flops each
 pair      module, two instances, ``-``       both instances are in the netlist
+pair      module, two registers, ``=``       both registers have the same number of
+                                             flops, at least one
+inst      module, instance                   the instance is in the netlist
 state     module, register, width            the register has exactly ``width`` flops
 ========  =================================  ==================================================
 

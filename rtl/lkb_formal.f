@@ -16,6 +16,7 @@ rtl/lkb_fadd_out.v
 rtl/lkb_fadd_read.v
 rtl/lkb_fifo.v
 rtl/lkb_fmgr.v
+rtl/lkb_mask_copy.v
 rtl/lkb_mmarray.v
 rtl/lkb_mmbypass.v
 rtl/lkb_mmcsa.v

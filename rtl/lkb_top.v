@@ -196,6 +196,17 @@ module lkb_top #(
   wire [     `LKB_ELOG_W-1:0] elog_data;
   wire [                 4:0] elog_count;
 
+  // Retirement mask copies at the array and the registers
+  wire [          NUM_PE-1:0] arr_mask;
+  wire                        arr_mask_err;
+  wire [          NUM_PE-1:0] regs_mask;
+  wire                        regs_mask_err;
+
+  // Array alarms as lkb_fmgr sees them
+  wire                        fmgr_arr_alarm_valid;
+  wire [    `LKB_ALARM_W-1:0] fmgr_arr_alarm;
+  wire                        fmgr_arr_alarm_one;
+
   // Array and fadd read ports
   wire [                 3:0] arr_rd_req;
   wire [   4*`LKB_BANK_W-1:0] arr_rd_bank;
@@ -214,6 +225,16 @@ module lkb_top #(
   assign rd_bank = {seq_rd_bank, fadd_rd_bank, arr_rd_bank};
   assign rd_row  = {seq_rd_row, fadd_rd_row, arr_rd_row};
   assign rd_side = {seq_rd_side, fadd_rd_side, arr_rd_side};
+
+  lkb_mask_copy #(
+      .NUM_PE(NUM_PE)
+  ) u_regs_mask (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .mask_in(retired_mask),
+      .mask   (regs_mask),
+      .error  (regs_mask_err)
+  );
 
   lkb_regs #(
       .NUM_PE(NUM_PE)
@@ -298,7 +319,7 @@ module lkb_top #(
       .cancel          (cancel),
       .abort_count     (abort_count),
       .abort_thresh    (abort_thresh),
-      .retired_mask    (retired_mask),
+      .retired_mask    (regs_mask),
       .elog_sel        (elog_sel),
       .elog_data       (elog_data),
       .elog_count      (elog_count),
@@ -400,6 +421,16 @@ module lkb_top #(
       .alarm        (seq_alarm)
   );
 
+  lkb_mask_copy #(
+      .NUM_PE(NUM_PE)
+  ) u_arr_mask (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .mask_in(retired_mask),
+      .mask   (arr_mask),
+      .error  (arr_mask_err)
+  );
+
   lkb_mmarray #(
       .NUM_PE   (NUM_PE),
       .MAX_WORDS(MAX_WORDS)
@@ -411,7 +442,7 @@ module lkb_top #(
       .ready       (arr_ready),
       .flush       (dp_flush),
       .idle        (arr_idle),
-      .retired_mask(retired_mask),
+      .retired_mask(arr_mask),
       .ctx_res_b   (ctx_res_b),
       .ctx_res_nt  (ctx_res_nt),
       .rd_req      (arr_rd_req),
@@ -512,14 +543,23 @@ module lkb_top #(
       .alarm_one   (resid_alarm_one)
   );
 
+  // A mask copy that disagrees with its twin raises ARR_CTL, with DETAIL bit 15 for the array's
+  // copy and bit 14 for the registers' copy. It ties to no chain, so the datapath is flushed. An
+  // alarm of the array in the same cycle is passed on instead and flushes it just the same.
+  assign fmgr_arr_alarm_valid = arr_alarm_valid || arr_mask_err || regs_mask_err;
+  assign fmgr_arr_alarm = arr_alarm_valid ? arr_alarm : {
+    `LKB_ASRC_ARR_CTL, {(`LKB_ALARM_W - `LKB_ASRC_W - 16) {1'b0}}, arr_mask_err, regs_mask_err, 14'd0
+  };
+  assign fmgr_arr_alarm_one = arr_alarm_one && !arr_mask_err && !regs_mask_err;
+
   lkb_fmgr #(
       .NUM_PE(NUM_PE)
   ) u_fmgr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .arr_alarm_valid  (arr_alarm_valid),
-      .arr_alarm        (arr_alarm),
-      .arr_alarm_one    (arr_alarm_one),
+      .arr_alarm_valid  (fmgr_arr_alarm_valid),
+      .arr_alarm        (fmgr_arr_alarm),
+      .arr_alarm_one    (fmgr_arr_alarm_one),
       .fadd_alarm_valid (fadd_alarm_valid),
       .fadd_alarm       (fadd_alarm),
       .fadd_alarm_one   (fadd_alarm_one),

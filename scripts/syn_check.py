@@ -283,6 +283,12 @@ for number, line in enumerate(open(table), 1):
             for name in copies:
                 module = modules[name]
                 where = f"{name}: " if len(copies) > 1 else ""
+                if fields[4] == "=":
+                    counts = [flop_count(module, register) for register in fields[2:4]]
+                    if counts[0] != counts[1] or counts[0] == 0:
+                        problems.append(f"{where}{fields[2]} has {counts[0]} flops and "
+                                        f"{fields[3]} has {counts[1]}")
+                    continue
                 for register in fields[2:4]:
                     if fields[4] == "-":
                         found = sum(1 for _, cell, _ in module["cells"] if cell == register)

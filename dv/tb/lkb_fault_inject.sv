@@ -229,6 +229,10 @@ module lkb_fault_inject (
       FI_BANK_ROW: return writing_bank() >= 0 && bank_row(writing_bank()) [b];
       FI_FEED_B: return lkb_tb_top.dut.u_mmarray.feed_b_reg[b];
       FI_RES_WORD: return lkb_tb_top.dut.u_mmarray.res_word_reg[b];
+      FI_MASK_COPY: begin
+        if (target.pe == 0) return lkb_tb_top.dut.u_arr_mask.copy_reg[b];
+        else return lkb_tb_top.dut.u_regs_mask.copy_reg[b];
+      end
       FI_RING_WORD: return lkb_tb_top.dut.u_mmarray.ring_head_reg[b];
       FI_STREAM_ROW:
       return lkb_tb_top.dut.u_resid.g_stream[`LKB_RD_ARR_B].u_stream.s1_word0[b];
@@ -320,6 +324,10 @@ module lkb_fault_inject (
       FI_PE_FIX_PREV: poke_fix_prev(target, value);
       FI_FEED_B: lkb_tb_top.dut.u_mmarray.feed_b_reg[b] <= value;
       FI_RES_WORD: lkb_tb_top.dut.u_mmarray.res_word_reg[b] <= value;
+      FI_MASK_COPY: begin
+        if (target.pe == 0) lkb_tb_top.dut.u_arr_mask.copy_reg[b] <= value;
+        else lkb_tb_top.dut.u_regs_mask.copy_reg[b] <= value;
+      end
       FI_RING_WORD: lkb_tb_top.dut.u_mmarray.ring_head_reg[b] <= value;
       FI_STREAM_ROW: lkb_tb_top.dut.u_resid.g_stream[`LKB_RD_ARR_B].u_stream.s1_word0[b] <= value;
       FI_MD_READ: begin

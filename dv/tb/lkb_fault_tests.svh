@@ -38,7 +38,8 @@ typedef enum int {
   FI_RING_WORD,
   FI_STREAM_ROW,
   FI_MD_READ,
-  FI_RES_WORD
+  FI_RES_WORD,
+  FI_MASK_COPY
 } lkb_fault_kind;
 
 // pe also selects the element of an array register (the exponent rows) or,
@@ -54,7 +55,8 @@ typedef enum int {
 // word in the array's feed register, FI_RING_WORD one of the ring buffer's head
 // register (the word read next), FI_RES_WORD one of the array's result word, FI_STREAM_ROW one of the row residue in lkb_resid's
 // tag check of the B stream, and FI_MD_READ flips bits index and index + 1 of a code word that MD
-// (word pe) returns to an array port, which is a double error.
+// (word pe) returns to an array port, which is a double error. FI_MASK_COPY flips a bit of the
+// retirement mask copy of the array (pe 0) or of the registers (pe 1).
 typedef struct {
   lkb_fault_kind kind;
   int pe;
@@ -1563,6 +1565,69 @@ class lkb_fault_tests extends lkb_tests;
     env.run_one(exp_job(modulus, 0));
   endtask
 
+  // Retirement mask copies
+
+  // A bit of either copy flipped once raises ARR_CTL with the copy's DETAIL bit. During a job the
+  // datapath is flushed and the job recovers by a retry, and between jobs the alarm is logged and
+  // the next job runs as usual. The mask itself never changes.
+  task test_mask_copy();
+    lkb_key modulus = modulus_key(128, 64);
+    bit [63:0] entries[$];
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+
+    arm_flip(target(FI_MASK_COPY, 0, 3), -1, 0);
+    repeat (20) @(env.ctl.cb);
+    expect_fired("array's mask copy between jobs");
+    disarm();
+    read_log(entries);
+    lkb_report::check(mask_copy_entries(entries, 15) == 1, $sformatf(
+                      "array's mask copy between jobs: %0d ARR_CTL entries with DETAIL bit 15",
+                      mask_copy_entries(entries, 15)));
+    lkb_report::check(count_action(entries, `LKB_ACT_RETRY) == 0 && count_action(
+                      entries, `LKB_ACT_ABORT) == 0, {
+                      "array's mask copy between jobs: retry or abort with no job running"});
+
+    mask_copy_case("array's mask copy in a job", exp_job(modulus, 1),
+                   nth_mm_after(last_table_write() + 1, 5), 0, 15);
+    mask_copy_case("registers' mask copy in a job", exp_job(modulus, 2),
+                   nth_mm_after(last_table_write() + 1, 9), 1, 14);
+  endtask
+
+  function int mask_copy_entries(bit [63:0] entries[$], int detail_bit);
+    int count = 0;
+    foreach (entries[i])
+    if (entries[i][`LKB_ELOG_SRC] == `LKB_ASRC_ARR_CTL && entries[i][32+detail_bit]) count++;
+    return count;
+  endfunction
+
+  task mask_copy_case(string what, lkb_job faulted, int at_issue, int copy, int detail_bit);
+    bit [63:0] entries[$];
+    bit [63:0] earlier[$];
+    bit [ 7:0] allowed[$];
+    if (!found(at_issue, what)) return;
+    read_log(earlier);
+    arm_flip(target(FI_MASK_COPY, copy, copy), at_issue, 10);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    read_log(entries);
+    lkb_report::check(faulted.status == `LKB_STAT_OK, {what, ": the job did not end OK"});
+    lkb_report::check(mask_copy_entries(entries, detail_bit) == mask_copy_entries(
+                      earlier, detail_bit) + 1, $sformatf(
+                      "%s: %0d new ARR_CTL entries with DETAIL bit %0d, one expected", what,
+                      mask_copy_entries(entries, detail_bit) - mask_copy_entries(earlier, detail_bit),
+                      detail_bit));
+    lkb_report::check(count_action(entries, `LKB_ACT_RETRY) > count_action(earlier, `LKB_ACT_RETRY),
+                      {what, ": no RETRY entry"});
+    lkb_report::check(count_action(entries, `LKB_ACT_RETIRE) == 0 && count_action(
+                      entries, `LKB_ACT_ABORT) == 0, {what, ": retire or abort entry"});
+    if (faulted.status != `LKB_STAT_OK) show_log(what);
+    expect_regs_after(what, 0, 0);
+  endtask
+
   task run(string name);
     case (name)
       "transient_precompute": test_transient("precompute");
@@ -1597,6 +1662,7 @@ class lkb_fault_tests extends lkb_tests;
       "seq_job": test_seq_job();
       "seq_issue": test_seq_issue();
       "seq_state": test_seq_state();
+      "mask_copy": test_mask_copy();
       default: super.run(name);
     endcase
   endtask
