@@ -253,33 +253,49 @@ Reduced top level (``make synth-reduced``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (4)               245,572    +210.6            0  ``mask_reg`` of the array into
-                                                           ``a_par_reg`` of PE 0
-lkb_mmarray, own            30,118    +767.3            0  ``again_sel_reg`` of lkb_seq to
+lkb_mmpe (4)               247,296    +202.1            0  ``mask_reg`` of the array into
+                                                           ``prod_par_reg`` of PE 1
+lkb_mmarray, own            30,255    +786.7            0  ``again_sel_reg`` of lkb_seq to
                                                            ``res_words_reg`` of schedule 0
-lkb_resid                   58,702    +389.8            0  ``opc_reg`` of lkb_fadd to the
+lkb_resid                   58,511    +358.3            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_fadd (two copies)       25,011    +285.4            0  ``state_reg`` to the output parity
+lkb_fadd (two copies)       25,165    +426.6            0  ``state_reg`` to the output parity
                                                            of the checking copy
-lkb_seq                     16,753    +262.5            0  held loop count to ``ck0_par_reg``
-lkb_opmem                   14,119    +350.1            0  ``mask_reg`` of the array to
+lkb_seq                     16,852    +232.0            0  held loop count to ``ck0_par_reg``
+lkb_opmem                   14,716    +442.2            0  ``mask_reg`` of the array to
                                                            ``code_reg`` of a bank
-lkb_regs                    13,206    +236.4            0  ``mask_reg`` of the array to the
-                                                           AXI4 window
-lkb_fmgr                    12,426    +784.0            0  ``state_reg`` of lkb_seq to
-                                                           ``orig_pe_reg``
-Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                      415,907    +210.6            0
+lkb_regs                    13,206    +328.7            0  ``mask_reg`` of the array to the
+                                                           read credit of the AXI4 window
+lkb_fmgr                    13,020    +663.1            0  ``state_reg`` of lkb_seq to
+                                                           ``fail_count_reg``
+lkb_mask_copy (2)               46   +1804.0            0  copy to ``error`` of the array's
+                                                           copy
+Top-level ports                 53   +1008.9            0  AXI4 read data to ``s_axi_rresp``
+Total                      419,120    +202.1            0
 =====================  ===========  ========  ===========  =====================================
 
-All 27,046 endpoints meet timing, and all 70 rows of the netlist check pass,
-among them both copies of lkb_fadd and the frame and flight-record mirrors of
-lkb_seq. The run is of the RTL with the registered ring head, the lockstep
-lkb_fadd, the retry of one chain for the ring buffer, feed, fix bus, result
-word, tag and ECC alarms, and the lkb_seq flight records. Both retirement
-modes give the plain run's worst slack. The SRAM macros have room: 1,107.3 ps
-on the worst path out of a macro and 1,825.5 ps on the worst path into one.
-ABC took 7.5 minutes of the run.
+All 27,066 endpoints meet timing, and all 75 rows of the netlist check pass,
+among them the two mask copies with their twins and alarms. The run is of the
+RTL with the retirement mask copies. Both retirement modes give the plain
+run's worst slack. The SRAM macros have room: 1,096.5 ps on the worst path out
+of a macro and 1,825.5 ps on the worst path into one. The machine was heavily
+loaded, and synthesis took 51 minutes (16 minutes of CPU time).
+
+No path from lkb_fmgr's mask leaves lkb_fmgr except the wires to the two
+copies. Each copy takes 23 cells, and nothing but a wire and the twin's
+inverter lies between the mask register and a copy. Against the run before the copies, the paths into lkb_regs gained
+92.3 ps and those into lkb_opmem 92.1 ps. Their worst paths now start at the
+array's own ``mask_reg``. It feeds the compare with the array's copy that
+holds ``ready`` low after a change, and from ``ready`` the path runs through
+the issue decision of lkb_seq, the array's read request and the bank
+arbitration of lkb_opmem into a bank's code register and, through the host
+grant, into the read credit of the AXI4 window. That chain crosses the chip
+twice whatever starts it, and it stays until ``ready`` itself is registered in
+lkb_mmarray.
+
+The run before it, on the RTL without the copies (415,907 cells), gave
++210.6 ps at the array's ``mask_reg`` into PE 0, +236.4 ps into the AXI4
+window and +350.1 ps into a bank's code register.
 
 The PE path's slack has moved between runs although the PE's RTL was the
 same: earlier runs of nearly the same RTL gave between -66.1 ps and +153.0 ps
@@ -352,7 +368,11 @@ Known issues
    the path from the retirement mask to the read credit of the AXI4 window.
    The worst PE path has +145.4 ps. Placement adds wire delay to both, and
    the PE's own slack has moved by about 200 ps between runs of nearly the
-   same RTL.
+   same RTL. That run was before the mask copies, and ``make synth`` has not
+   been run with them. In ``make synth-reduced`` the copies gained about
+   92 ps on the paths into lkb_regs and lkb_opmem, and the path from the
+   array's ``ready`` through lkb_seq to the AXI4 window remains (Reduced top
+   level, above).
 #. The PE is about 61,600 cells, so the 32 PEs of the full design are about
    2 million cells. The checker of the product tree (28,024 cells) is now
    larger than the tree it checks.
