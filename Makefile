@@ -37,6 +37,7 @@ CI_FIRST :=
 -include syn/syn.mk
 -include scripts/mutants.mk
 -include dv/detect/detect.mk
+-include dv/gate/gate.mk
 
 .PHONY: all lint test elab synth clean
 

@@ -167,6 +167,17 @@ of the compare covers most of that. It cannot see redundancy inside
 the combinational logic of one module, which is why such logic is given a
 module of its own.
 
+Gate-level simulation
+---------------------
+
+``make gate`` also simulates the netlists of ``make synth-pe`` and ``make
+synth-reduced`` (``1_2_yosys.v``) in Icarus Verilog, from X and without
+timing, with the platform's cell models (``verification.rst``, Gate-level
+check). It shows that the mapped PE gives the RTL's outputs on recorded
+traffic, that the mapped reduced top level runs a MONTMUL and a MODEXP job to
+the right results, and that reset leaves the control registers and handshake
+outputs known. The full-size netlist is not simulated.
+
 Constraints
 -----------
 

@@ -93,7 +93,8 @@ Target                         Contents
                                step frame, job word, prepared descriptor and state
                                code, the retry of one chain of an RSA_CRT pair
                                after a PE, ring buffer, feed, fix bus, result word,
-                               tag or ECC alarm, aborts and lock.
+                               tag or ECC alarm, flips of both retirement mask
+                               copies between and during jobs, aborts and lock.
 ``test-top-retry``             The retry of one chain at the top level, written
                                from the specification: a sequencer alarm around
                                the retry, PE errors of both chains in one cycle,
@@ -122,6 +123,9 @@ Target                         Contents
 ``detect``                     Outside CI: detection coverage of the whole fault
                                list of one PE and of lkb_fadd (below).
                                ``detect-pe`` and ``detect-fadd`` run one unit.
+``gate``                       Outside CI: the netlists of one PE and of the reduced
+                               top level simulated from X in Icarus (below).
+                               ``gate-pe`` and ``gate-top`` run one of them.
 =============================  ====================================================
 
 Measured results
@@ -412,6 +416,85 @@ stops failing. eqy does not prove the row (``python3 scripts/mutants.py eqy
 --ids 29``), because it partitions the design at the microcode word, which
 differs.
 
+Gate-level check
+----------------
+
+``make gate`` simulates the synthesized netlists in Icarus Verilog 13 with
+the platform's own ASAP7 cell models (the RVT Verilog files and ``empty.v``
+of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they are) and
+the SRAM model of ``rtl/models/``. Nothing is given an initial value, so every
+flop and every SRAM word starts at X. The target runs outside CI. It needs the
+netlists of ``make synth-pe`` and ``make synth-reduced`` and fails when one of
+them is missing.
+
+We first hold reset for 16 cycles with every other input at X. The flops that
+are known at the end of that are the ones that reset sets, and we take them as
+the control registers. From the first cycle after reset ends, any of them at X
+fails the run. An unreset register such as the PE's fix-pass residue
+accumulator (``fix_acc_reg``, cleared at the start of a fix pass) stays X
+until it is loaded, so it is not in the set, and the flow prints how many
+flops are. ``scripts/gate_xmon.py`` writes the monitor of every flop from the
+netlist.
+
+``make gate-pe`` replays one PE's port traffic on the PE netlist. The datapath
+testbench of the reduced build is built again with a recorder bound to PE 1
+(``dv/gate/lkb_gate_pe_rec.sv``), which writes the inputs and outputs of every
+cycle to ``build/gate/pe-<test>.vec`` while the RTL test runs. A test that
+fails in RTL gives no vectors. ``dv/gate/lkb_gate_pe_tb.v`` applies each row
+after the falling edge and compares all 293 output bits with the recorded ones
+just before the next rising edge, from the first row after the recorded reset
+ends. An X counts as a mismatch. The tests are ``mm`` (with the fix pass),
+``prod``, ``qloop`` and ``flush``. The fault tests are left out, because their
+faults are forced inside the RTL PE, and so are ``mmlong`` and ``inflight``,
+to keep the run time down.
+
+``make gate-top`` runs the reduced top-level netlist under a plain Verilog
+testbench (``dv/gate/lkb_gate_top_tb.v``) that drives the AXI4-Lite and AXI4
+ports. After reset and the sweep it loads a 128-bit MONTMUL and a 96-bit
+MODEXP with a 10-bit exponent over the window, submits each over AXI4-Lite,
+checks the completion record (tag and status OK), reads the output region
+and compares it word by word with the result in
+``dv/tests/cases/gate_jobs.hex``. ``dv/tests/cases/gen_gate.py`` writes that
+file with Python's ``pow`` and checks the exponentiation a second time by
+square and multiply. At the end the error log must be empty and RETIRED zero.
+A handshake output (READY, VALID) or ``irq`` at X fails the run in any cycle
+after reset. A payload output (data, ID, response, last) is checked in the
+cycles where its VALID is high only. AXI leaves the payload undefined
+otherwise, and the read FIFO storage of the window and its write ID register
+are not reset, so they are X until the first transfer. Those cycles are
+counted and printed, and they do not fail the run. This is narrower than "no
+X on any output". Making it hold would take a reset of those registers or a
+gate on the payload outputs.
+
+``scripts/gate_check.py`` gives the verdict. It fails on any compiler message
+other than the three known lines about the specify paths of the sequential
+cell models (timing is not simulated), on a log line it does not know, on a
+missing summary, and on any mismatch, X or failed job.
+
+==================  =========================================  ============
+Run                 Result                                     Run time
+==================  =========================================  ============
+``gate-pe``, mm     6,160 rows compared, no mismatch, no X     929 s
+``gate-pe``, prod   1,181 rows compared, no mismatch, no X     253 s
+``gate-pe``, qloop  497 rows compared, no mismatch, no X       221 s
+``gate-pe``, flush  1,946 rows compared, no mismatch, no X     482 s
+``gate-top``        not finished, see below
+==================  =========================================  ============
+
+In the PE netlist 1,297 of the 1,665 flops are known after reset, and none of
+them was X later in any run. The four replays ran side by side under
+``make -j4 gate-pe``, which took 17 minutes in all with the compile of the
+netlist (about 2 minutes) on a heavily loaded machine. A replay with one
+output bit of one recorded row flipped fails as it should. The vectors were
+recorded from seed 1 of each test.
+
+``gate-top`` was started on the netlist of the current RTL, and it had not
+finished when this was written, so it has no result yet. The compile of the
+netlist alone took 12 minutes. The testbench and the case file were run on the
+RTL under Verilator (two-state, so no X checks), where both jobs gave the
+expected results after 295 and 3,594 cycles, and the whole run took 6,124
+cycles.
+
 Known issues
 ------------
 
@@ -553,8 +636,13 @@ not built yet, or a weakness found by a probe or by reasoning.
   cannot reach into, so it has no fault injector and the fault tests run in
   the reduced build. The full-size datapath model stays flat for the same
   reason and is the longest build in CI.
-- Not built yet: line and branch coverage, the layout (``make pnr``) and the
-  gate-level check from X. SymbiYosys proofs cover the job queues, release
+- Not built yet: line and branch coverage and the layout (``make pnr``).
+- ``make gate-top`` has not completed a run, so the reduced top-level netlist
+  is not yet shown to run a job from X (Gate-level check).
+- The AXI4 payload outputs (``s_axi_rdata``, ``s_axi_rid``, ``s_axi_rresp``,
+  ``s_axi_rlast`` and ``s_axi_bid``) are X after reset until their first
+  transfer, because the window's read FIFO storage and write ID register are
+  not reset. ``make gate-top`` checks them only while their VALID is high. SymbiYosys proofs cover the job queues, release
   gating and the equivalence of mutant row 29 only.
 
 Formal

@@ -20,7 +20,7 @@ is Verilog-2005 for ASAP7 at 480 MHz.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, file lists `lkb_full.f`, `lkb_reduced.f`, `lkb_formal.f`, bound checkers in `rtl/checkers/`, the SRAM simulation model in `rtl/models/` |
-| `dv/` | Top-level testbench (`dv/tb/`), unit testbenches (`dv/unit/`), SymbiYosys harnesses (`dv/formal/`), generated keys (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
+| `dv/` | Top-level testbench (`dv/tb/`), unit testbenches (`dv/unit/`), SymbiYosys harnesses (`dv/formal/`), gate-level testbenches (`dv/gate/`), generated keys and cases (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
 | `doc/` | `interface.rst` (ports and registers), `design.rst` (units and algorithm), `design_review.rst`, `verification.rst` |
 | `sw/` | `lkb_pka_regs.h`, the register header for software |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
@@ -92,7 +92,11 @@ Fault campaigns, outside CI with a small sample of each in CI:
   kyupy. Both meet the 99% target, lkb_fadd on a sample of its faults
   (`doc/verification.rst`).
 
-Not built yet: line and branch coverage, layout and the gate-level check.
+`make gate` simulates the netlists of one PE and of the reduced top level
+from X in Icarus. The PE gives the RTL's outputs on every compared cycle of
+four datapath tests, and the top-level run has not completed yet.
+
+Not built yet: line and branch coverage and layout.
 SymbiYosys proofs cover the job queue, release gating and one mutant's
 equivalence only (`make formal`, outside CI).
 
