@@ -16,7 +16,8 @@ module lkb_gate_top_tb;
   localparam E_WORDS = MAX_WORDS + 2;
   localparam RECORD = 4 + 3 * MAX_WORDS + E_WORDS + MAX_WORDS;
   localparam MAX_JOBS = 4;
-  localparam WATCHDOG = 400000;
+  // About three times the cycles of the RTL run, so that a hang stops early
+  localparam WATCHDOG = 20000;
 
   reg                     clk;
   reg                     rst_n;
@@ -408,6 +409,7 @@ module lkb_gate_top_tb;
       axil_write(`LKB_REG_CQ_POP, 32'd1, resp);
       $display("gate job %0d: opcode %0d, %0d bits, completion %h, %0d cycles", job, opcode, nbits,
                head0, head1);
+      $fflush();
       if (head0[31] !== 1'b1) fail("no completion");
       else if (head0[15:0] !== job + 16'h0A50) fail("completion tag");
       else if (head0[23:16] !== 8'h00) fail("completion status is not OK");
@@ -511,6 +513,7 @@ module lkb_gate_top_tb;
       axil_read(`LKB_REG_STATUS, value, resp);
     end
     $display("gate sweep done at cycle %0d", cycles);
+    $fflush();
 
     for (job = 0; job < cases[0]; job = job + 1) run_job(job, job % 4);
 
