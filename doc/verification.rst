@@ -491,9 +491,11 @@ recorded from seed 1 of each test.
 ``gate-top`` was started on the netlist of the current RTL, and it had not
 finished when this was written, so it has no result yet. The compile of the
 netlist alone took 12 minutes. The testbench and the case file were run on the
-RTL under Verilator (two-state, so no X checks), where both jobs gave the
-expected results after 295 and 3,594 cycles, and the whole run took 6,124
-cycles.
+RTL under Verilator (two-state, so the X checks see nothing), where both jobs
+gave the expected results after 295 and 3,594 cycles, and the whole run took
+6,138 cycles, 2,103 of them up to the end of the sweep. The run on the netlist
+uses an earlier build of the testbench whose watchdog was 400,000 cycles and
+whose log is written only at the end.
 
 Known issues
 ------------
