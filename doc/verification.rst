@@ -478,7 +478,7 @@ Run                 Result                                     Run time
 ``gate-pe``, prod   1,181 rows compared, no mismatch, no X     253 s
 ``gate-pe``, qloop  497 rows compared, no mismatch, no X       221 s
 ``gate-pe``, flush  1,946 rows compared, no mismatch, no X     482 s
-``gate-top``        not finished, see below
+``gate-top``        FAIL, stopped at cycle 2,367 (below)     52 min
 ==================  =========================================  ============
 
 In the PE netlist 1,297 of the 1,665 flops are known after reset, and none of
@@ -488,8 +488,13 @@ netlist (about 2 minutes) on a heavily loaded machine. A replay with one
 output bit of one recorded row flipped fails as it should. The vectors were
 recorded from seed 1 of each test.
 
-``gate-top`` was started on the netlist of the current RTL, and it had not
-finished when this was written, so it has no result yet. The compile of the
+``gate-top`` fails. On the netlist of the current RTL it passed reset and the
+sweep (2,103 cycles), but at cycle 2,367, in the first AXI4 window write,
+``s_axi_awready`` and ``s_axi_arready`` went X and stayed X, so the run made
+no more progress, and it was stopped after 52 minutes. Control flops were X
+from cycle 24 on, right after reset: ``alarm_reg`` of lkb_mmarray, and in
+lkb_resid ``commit_slot_d_reg``, ``commit_slot_d2_reg`` and the stage code
+``s1_code`` of a read stream. The cause has not been traced. The compile of the
 netlist alone took 12 minutes. The testbench and the case file were run on the
 RTL under Verilator (two-state, so the X checks see nothing), where both jobs
 gave the expected results after 295 and 3,594 cycles, and the whole run took
@@ -639,8 +644,11 @@ not built yet, or a weakness found by a probe or by reasoning.
   the reduced build. The full-size datapath model stays flat for the same
   reason and is the longest build in CI.
 - Not built yet: line and branch coverage and the layout (``make pnr``).
-- ``make gate-top`` has not completed a run, so the reduced top-level netlist
-  is not yet shown to run a job from X (Gate-level check).
+- ``make gate-top`` fails. From X, the reduced top-level netlist leaves
+  reset with ``alarm_reg`` of lkb_mmarray and the commit slot and stream
+  stage registers of lkb_resid at X, and after the sweep the AXI4 window's
+  ``s_axi_awready`` and ``s_axi_arready`` go X in the first window write,
+  so no job runs (Gate-level check). The cause has not been traced.
 - The AXI4 payload outputs (``s_axi_rdata``, ``s_axi_rid``, ``s_axi_rresp``,
   ``s_axi_rlast`` and ``s_axi_bid``) are X after reset until their first
   transfer, because the window's read FIFO storage and write ID register are

@@ -31,6 +31,9 @@ known = [
     r"gate job \d+ word \d+: expected [0-9a-f]+ got [0-9a-fA-FxXzZ]+",
     r"gate fail: .+",
     r"\S+\.v:\d+: \$finish called at \d+ \(1ps\)",
+    # The case array is larger than the case file, whose contents are checked after reading
+    r"WARNING: \S+\.v:\d+: \$readmemh\(\S+\): Not enough words in the file for the "
+    r"requested range \[0:\d+\]\.",
 ]
 for run_log in run_logs:
     summary = None

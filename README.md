@@ -94,7 +94,8 @@ Fault campaigns, outside CI with a small sample of each in CI:
 
 `make gate` simulates the netlists of one PE and of the reduced top level
 from X in Icarus. The PE gives the RTL's outputs on every compared cycle of
-four datapath tests, and the top-level run has not completed yet.
+four datapath tests. The top level fails: control flops and the AXI4
+window's READY outputs go X, so no job runs (`doc/verification.rst`).
 
 Not built yet: line and branch coverage and layout.
 SymbiYosys proofs cover the job queue, release gating and one mutant's
