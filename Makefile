@@ -42,6 +42,7 @@ CI_TARGETS := test mutants lint elab
 -include scripts/mutants.mk
 -include dv/detect/detect.mk
 -include dv/cov/coverage.mk
+-include dv/gate/gate.mk
 
 .PHONY: all lint test elab synth clean
 

@@ -171,7 +171,9 @@ Target                         Contents
                                code, the row of e in both window decoders, the
                                retry of one chain of an RSA_CRT pair
                                after a PE, ring buffer, feed, fix bus, result word,
-                               tag or ECC alarm, flips of a PE's fix-pass quotient,
+                               tag or ECC alarm, flips of both retirement mask
+                               copies between and during jobs, flips of a PE's
+                               fix-pass quotient,
                                link word 0, valid flags and word counts, aborts and
                                lock, and a flip in every checked carry-save layer
                                of a PE, which must raise the carry-save alarm
@@ -209,6 +211,9 @@ Target                         Contents
                                ``detect-pe`` and ``detect-fadd`` run one unit.
 ``mutants-checkers``           Outside CI: the mutant rows that silence one alarm
                                source each, against their fault tests (below).
+``gate``                       Outside CI: the netlists of one PE and of the reduced
+                               top level simulated from X in Icarus (below).
+                               ``gate-pe`` and ``gate-top`` run one of them.
 =============================  ====================================================
 
 Measured results
@@ -249,7 +254,7 @@ Transient recovery of alarmed RSA-2048     339 of 342       95%         ``campai
 runs, 2,000 flips                          (99.1%)
 lkb_fadd alone, worst slack at 480 MHz     +288.5 ps        0           ``synth-fadd``
 One PE alone, worst slack at 480 MHz       +172.6 ps        0           ``synth-pe``
-Reduced top level, worst slack at 480 MHz  +210.6 ps        0           ``synth-reduced``
+Reduced top level, worst slack at 480 MHz  +202.1 ps        0           ``synth-reduced``
 Whole design, worst slack at 480 MHz       +88.7 ps         0           ``synth``
 =========================================  ===============  ==========  ====================
 
@@ -530,6 +535,257 @@ stops failing. eqy does not prove the row (``python3 scripts/mutants.py eqy
 --ids 29``), because it partitions the design at the microcode word, which
 differs.
 
+Checker mutants
+~~~~~~~~~~~~~~~
+
+A second group of rows, of class ``checker`` and numbered from 36, silences
+one alarm source each, so that every check is seen to fail a test when it is
+gone. These rows are written by hand rather than drawn. They are deliberate
+test bugs like the others, applied to a copy of ``rtl/``, and they follow
+their lines by text in the same way. They are not part of the 30 drawn rows
+or their shares, and ``make mutants-checkers`` runs them, outside CI. A
+silenced check seldom lets a fault through, because a later check usually
+catches it (the end check behind the PE checks, for example), so a row's test
+must look at the alarm itself and not only at the result, and most of them
+check which source raised the first alarm. Row 69 changes the bound checker
+of lkb_opmem, whose bank-budget assertion ``test-opmem`` provokes on purpose.
+
+A row's test is either a unit target whose fault probes check the alarm
+source, or one test of a larger target, written as the target and the test.
+``test-top-fault:csa_layers`` builds the reduced top-level model on the
+mutant copy and runs that one test, and ``test-datapath-reduced:fault_tag``
+runs one datapath test on its three seeds. Such a run is killed when the
+verdict of any of its runs is a failure.
+
+The carry-save trees of a PE have 15 checked layers: nine in the product
+tree, whose last layer passes predicted parities to the register behind it,
+and three each in the accumulate and high-part trees. Each of rows 36 to 50
+turns off the group alarms of one layer of one tree. The top-level fault test
+``csa_layers`` flips one sum bit of the first full-adder group of each of
+these layers in PE 1 during a MODEXP. The next layer takes its input parity
+from the flipped outputs, so only the layer's own check can name the fault,
+and without it the per-pass residue catches the fault a few cycles later.
+The test requires a retry, the correct result and a carry-save alarm of PE 1
+as the oldest entry of the error log.
+
+=====  =================================================  ====================================  ==================================
+Row    Alarm source                                       Test                                  Result
+=====  =================================================  ====================================  ==================================
+36     Parity of product tree layer 0                     ``test-top-fault:csa_layers``         killed by testbench
+37     Parity of product tree layer 1                     ``test-top-fault:csa_layers``         not run
+38     Parity of product tree layer 2                     ``test-top-fault:csa_layers``         not run
+39     Parity of product tree layer 3                     ``test-top-fault:csa_layers``         not run
+40     Parity of product tree layer 4                     ``test-top-fault:csa_layers``         not run
+41     Parity of product tree layer 5                     ``test-top-fault:csa_layers``         not run
+42     Parity of product tree layer 6                     ``test-top-fault:csa_layers``         not run
+43     Parity of product tree layer 7                     ``test-top-fault:csa_layers``         not run
+44     Parity of product tree layer 8                     ``test-top-fault:csa_layers``         killed by testbench
+45     Parity of accumulate tree layer 0                  ``test-top-fault:csa_layers``         not run
+46     Parity of accumulate tree layer 1                  ``test-top-fault:csa_layers``         not run
+47     Parity of accumulate tree layer 2                  ``test-top-fault:csa_layers``         not run
+48     Parity of high-part tree layer 0                   ``test-top-fault:csa_layers``         not run
+49     Parity of high-part tree layer 1                   ``test-top-fault:csa_layers``         not run
+50     Parity of high-part tree layer 2                   ``test-top-fault:csa_layers``         not run
+51     Per-pass residue of the PE                         ``mmarray_smoke-reduced``             killed by testbench
+52     Fix-pass residue of the PE                         ``test-top-fault:fixpass_pe``         killed by testbench
+53     Duplicate of the quotient adder                    ``mmarray_smoke-reduced``             killed by testbench
+54     End check of a multiplication (A*B + Q*N = T*R)    ``test-resid-smoke``                  killed by testbench
+55     Residue prediction of a vector result              ``test-resid-smoke``                  killed by testbench
+56     Residue of a written word at the encoder           ``test-resid-smoke``                  not run
+57     Slot tag check of a read stream                    ``test-datapath-reduced:fault_tag``   killed by testbench
+58     Lockstep compare of lkb_fadd                       ``test-fadd-smoke``                   killed by testbench
+59     lkb_seq count of operations in flight, copy        ``test-seq``                          killed by testbench
+60     lkb_seq verification flags and their copies        ``test-top-fault:seq_issue``          killed by testbench
+61     lkb_seq flight records and their mirror            ``test-seq``                          killed by testbench
+62     lkb_seq prepared descriptor and step state         ``test-seq``                          survived
+63     lkb_seq step counters and their copies             ``test-seq``                          survived
+64     lkb_seq microcode word and its twin                ``test-seq``                          survived
+65     lkb_seq step frame and its mirror                  ``test-top-fault:seq_frame``          killed by testbench
+66     lkb_seq exponent window decoders                   ``test-seq``                          not run
+67     SECDED of the lkb_seq job word                     ``test-seq``                          killed by testbench
+68     SECDED of the operand memory                       ``test-opmem``                        killed by testbench
+69     Bank budget of the operand memory (assertion)      ``test-opmem``                        killed by testbench
+70     Parity of the ring buffer                          ``mmarray_smoke-reduced``             killed by testbench
+71     Ring buffer control and its copies                 ``mmarray_smoke-reduced``             killed by testbench
+=====  =================================================  ====================================  ==================================
+
+On this change 21 of the 36 rows were run, one at a time. 18 of them are
+killed, and rows 62, 63 and 64 (the prepared descriptor compare, the step
+counter copies and the microcode twin of lkb_seq) survive ``test-seq``. Rows
+37 to 43, 45 to 50, 56 and 66 were not run for lack of time; they are listed
+as not run in the table and under known issues, and ``make mutants-checkers``
+runs them.
+
+Rows 60 and 65 survived ``test-seq``, the test first named for them. Its
+upsets do not reach the verification flags of an operation in flight (row
+60), and every case of it passed with the frame alarm off (row 65, cause not
+traced). Row 60 now names ``test-top-fault:seq_issue``, which flips the
+verification flag of a multiplication in flight and kills the row: the job
+ends in VERIFY instead of being retried. Row 65 now names
+``test-top-fault:seq_frame``, which flips each frame register and expects the
+frame alarm, and that test kills it.
+
+Coverage
+--------
+
+``make coverage`` runs the tests of ``make test``, ``make test-top-fault``
+and ``make test-top-retry`` and every unit test again on coverage models, and
+merges what they reached. ``make coverage-ci`` is its reduced form for CI: it
+leaves out the full-size models (the top level of ``test-top``'s full-size
+runs and ``test-datapath-full``) and runs one seed of the datapath tests. The
+coverage models are built by the ordinary make rules in build folders of
+their own (``build/cov-ci`` and ``build/cov-full``), so they never replace or
+slow the ordinary models. ``dv/cov/coverage.mk`` puts ``dv/cov/bin/verilator``
+first on ``PATH`` for a sub-make with ``BUILD`` set to that folder. The script
+adds ``--coverage-line --coverage-user`` and the define ``LKB_COVERAGE`` to
+every Verilator build, including the unit makefiles that call ``verilator``
+by name, and wraps every built binary so that each run writes its own
+database, ``covdata/<binary>-<test>-<pid>-<time>.dat`` next to the binary.
+``scripts/cov_report.py`` merges all of them with ``verilator_coverage
+--write`` and writes ``lines.txt``, ``bins.txt`` and the tables below into
+the build folder's ``report``. It fails when there is no database at all,
+when a line of one cannot be parsed or when the top-level runs wrote no bins.
+A single run that leaves no database is not detected, and its coverage is
+simply missing from the merge.
+
+Some unit testbenches end with ``exit()``, which skips the coverage write at
+the end of Verilator's ``main``. In coverage builds their exit functions
+(``lkb_dp_exit``, ``lkb_opmem_exit``, and libc's ``exit`` where a testbench
+imports it) are replaced by ``dv/cov/lkb_cov_exit.cpp``, which writes the
+database first. The top-level testbench exits that way only on a failure, so
+a failing run, the known failure ``retry_permanent`` included, adds nothing
+to the merge.
+
+Line coverage
+~~~~~~~~~~~~~
+
+Verilator places a line coverage point on every procedural block and on
+every branch arm (each ``if``, ``else`` and case item, ``default``
+included), and records the source lines that each point covers. Continuous
+assignments and instances carry no point, so a module built only from them
+(lkb_top, lkb_mmqadd, lkb_mmpe_csa_chk, lkb_res_add, lkb_ram_2048x39) has no
+lines to cover. The report merges the points of every instance and every run
+at one place, counts a source line as hit when a point that holds it ran,
+and lists every point that never ran. ``dv/cov/lines.tsv`` gives the reason
+for each, and a point without one is printed as ``NO REASON RECORDED``.
+
+The table gives the result of ``make coverage-ci`` (reduced size), for the
+modules that have lines. Over all of them, 1352 of 1413 (95.7%) lines were hit and
+665 of 684 points. Four modules stay under the aim of 90%: lkb_mmcsa,
+lkb_secded_enc and lkb_secded_dec, whose uncovered lines are all constant functions
+that run at elaboration, and lkb_seq, with 88.8% (71 of 80) of its lines.
+
+====================  =========  =====  =======  ==========  ======
+Module                Lines hit  Lines  Percent  Points hit  Points
+====================  =========  =====  =======  ==========  ======
+lkb_axi_window.v      23         23     100.0%   6           6
+lkb_axil_slave.v      7          7      100.0%   3           3
+lkb_bank.v            9          9      100.0%   2           2
+lkb_elog.v            31         31     100.0%   11          11
+lkb_fadd.v            5          5      100.0%   4           4
+lkb_fadd_core.v       69         69     100.0%   32          32
+lkb_fadd_decode.v     63         63     100.0%   19          19
+lkb_fadd_guard.v      17         17     100.0%   11          11
+lkb_fadd_lane.v       23         23     100.0%   16          16
+lkb_fadd_ninv.v       11         11     100.0%   3           3
+lkb_fadd_out.v        43         46     93.5%    10          11
+lkb_fadd_read.v       6          6      100.0%   2           2
+lkb_fifo.v            7          7      100.0%   4           4
+lkb_fmgr.v            88         88     100.0%   19          19
+lkb_mmarray.v         57         57     100.0%   28          28
+lkb_mmbypass.v        2          2      100.0%   2           2
+lkb_mmcsa.v           1          25     4.0%     1           7
+lkb_mmpe.v            44         44     100.0%   19          19
+lkb_mmpe_acc.v        14         14     100.0%   6           6
+lkb_mmpe_ctl.v        10         10     100.0%   2           2
+lkb_mmpe_ctl_dup.v    8          8      100.0%   4           4
+lkb_mmpe_res.v        44         44     100.0%   14          14
+lkb_mmsched.v         48         49     98.0%    24          25
+lkb_opmem.v           75         75     100.0%   27          27
+lkb_regs.v            67         67     100.0%   45          45
+lkb_res_check.v       32         32     100.0%   14          14
+lkb_res_secded_dec.v  11         11     100.0%   4           4
+lkb_res_secded_enc.v  7          7      100.0%   4           4
+lkb_res_stream.v      8          8      100.0%   6           6
+lkb_res_tags.v        31         31     100.0%   13          13
+lkb_res_vec.v         47         47     100.0%   20          20
+lkb_resid.v           52         52     100.0%   23          23
+lkb_secded_dec.v      0          7      0.0%     0           2
+lkb_secded_enc.v      0          15     0.0%     0           4
+lkb_seq.v             71         80     88.8%    32          35
+lkb_seq_desc.v        71         72     98.6%    58          59
+lkb_seq_exp.v         1          1      100.0%   1           1
+lkb_seq_hold.v        1          1      100.0%   1           1
+lkb_seq_len.v         8          8      100.0%   7           7
+lkb_seq_mirror.v      2          2      100.0%   2           2
+lkb_seq_step.v        70         70     100.0%   21          21
+lkb_seq_twin.v        22         23     95.7%    14          15
+lkb_seq_ucode.v       117        117    100.0%   116         116
+lkb_seq_win.v         8          8      100.0%   8           8
+lkb_sweep.v           21         21     100.0%   7           7
+====================  =========  =====  =======  ==========  ======
+
+The uncovered points and their reasons:
+
+- ``lkb_fadd_out.v:326`` (elsif): Missing test: no test makes two pending
+  lkb_fadd writes clash, which only a fault in the write path can do. Not
+  written.
+- ``lkb_mmcsa.v:27`` (block): Constant function, called only for localparams
+  at elaboration, so it never runs in simulation.
+- ``lkb_mmcsa.v:34`` (block): Loop of the same constant function (count_at).
+- ``lkb_mmcsa.v:41`` (block): Constant function, called only for localparams
+  at elaboration, so it never runs in simulation.
+- ``lkb_mmcsa.v:48`` (block): Loop of the same constant function
+  (layers_for).
+- ``lkb_mmcsa.v:57`` (block): Constant function, called only for localparams
+  at elaboration, so it never runs in simulation.
+- ``lkb_mmcsa.v:64`` (block): Loop of the same constant function
+  (groups_before).
+- ``lkb_mmsched.v:627`` (case): Unreachable without an upset: state code 3
+  is never assigned, and no test flips state_reg. Missing test (a flip of
+  the schedule state), not written.
+- ``lkb_secded_dec.v:17`` (block): Constant function, called only for
+  localparams at elaboration, so it never runs in simulation.
+- ``lkb_secded_dec.v:24`` (block): Loop of the same constant function
+  (data_position).
+- ``lkb_secded_enc.v:18`` (block): Constant function, called only for the
+  localparam masks at elaboration, so it never runs in simulation.
+- ``lkb_secded_enc.v:25`` (block): Loop of the same constant function
+  (data_position).
+- ``lkb_secded_enc.v:34`` (block): Constant function, called only for the
+  localparam masks at elaboration, so it never runs in simulation.
+- ``lkb_secded_enc.v:40`` (block): Loop of the same constant function
+  (check_mask).
+- ``lkb_seq.v:594`` (elsif): Missing test: a rollback asked for while a
+  failed verification is held, which needs a second alarm between the failed
+  compare and the end of the job. Not written.
+- ``lkb_seq.v:597`` (if): Missing test: a rollback whose checkpoint has lost
+  its parity, which needs a flip of the saved step state before a retry. Not
+  written.
+- ``lkb_seq.v:628`` (elsif): Missing test: a disagreement of the two
+  microcode copies, which needs a flip of the program counter of one copy.
+  No test flips it. Not written.
+- ``lkb_seq_desc.v:130`` (case): Unreachable: slot ids stop at 62 (the K1
+  slot of q), and no operand code resolves to 63.
+- ``lkb_seq_twin.v:140`` (case): Empty default arm: it holds no statement,
+  and no control step with another code reaches it.
+
+Functional coverage
+~~~~~~~~~~~~~~~~~~~
+
+The covergroups are in ``dv/tb/lkb_coverage.svh``, compiled into coverage
+builds only. The scoreboard samples the job bins at every completion with
+status OK. A monitor (``dv/tb/lkb_cov_monitor.svh``, included in
+``lkb_tb_top`` by coverage builds) samples the rest. It watches the two bus
+ports and the unit interfaces that ``design.rst`` describes: ``job_start``,
+``job_end``, ``op_issue`` with ``op_desc``, ``op_commit``, ``op_retry`` with
+``retry_one``, ``dp_flush``, ``op_abort``, ``sweep_busy``, the lock and the
+zeroize command, ``retired_mask``, the SEQ_E read port and the alarm inputs
+of lkb_fmgr. Every cross is a plain cross. ``get_coverage()`` returns 0 under
+Verilator and ``binsof`` is ignored, so the report reads the hits of every
+bin from the merged database, and a bin with no hit is printed as a hole.
+
+==================  ===========================================================
 Covergroup          Bins
 ==================  ===========================================================
 ``cg_job``          Operation by length class (s = 1, 32, 33, 64, 127 and 128
@@ -824,258 +1080,93 @@ The line numbers above are those of the RTL that was measured. A change to
 a module moves them, and the report then prints a note for every reason
 that no longer names an uncovered point, and ``NO REASON RECORDED`` for
 every new one.
-=======
-Checker mutants
-~~~~~~~~~~~~~~~
 
-A second group of rows, of class ``checker`` and numbered from 36, silences
-one alarm source each, so that every check is seen to fail a test when it is
-gone. These rows are written by hand rather than drawn. They are deliberate
-test bugs like the others, applied to a copy of ``rtl/``, and they follow
-their lines by text in the same way. They are not part of the 30 drawn rows
-or their shares, and ``make mutants-checkers`` runs them, outside CI. A
-silenced check seldom lets a fault through, because a later check usually
-catches it (the end check behind the PE checks, for example), so a row's test
-must look at the alarm itself and not only at the result, and most of them
-check which source raised the first alarm. Row 69 changes the bound checker
-of lkb_opmem, whose bank-budget assertion ``test-opmem`` provokes on purpose.
+Gate-level check
+----------------
 
-A row's test is either a unit target whose fault probes check the alarm
-source, or one test of a larger target, written as the target and the test.
-``test-top-fault:csa_layers`` builds the reduced top-level model on the
-mutant copy and runs that one test, and ``test-datapath-reduced:fault_tag``
-runs one datapath test on its three seeds. Such a run is killed when the
-verdict of any of its runs is a failure.
+``make gate`` simulates the synthesized netlists in Icarus Verilog 13 with
+the platform's own ASAP7 cell models (the RVT Verilog files and ``empty.v``
+of ``$FLOW_HOME/platforms/asap7/verilog/stdcell``, read where they are) and
+the SRAM model of ``rtl/models/``. Nothing is given an initial value, so every
+flop and every SRAM word starts at X. The target runs outside CI. It needs the
+netlists of ``make synth-pe`` and ``make synth-reduced`` and fails when one of
+them is missing.
 
-The carry-save trees of a PE have 15 checked layers: nine in the product
-tree, whose last layer passes predicted parities to the register behind it,
-and three each in the accumulate and high-part trees. Each of rows 36 to 50
-turns off the group alarms of one layer of one tree. The top-level fault test
-``csa_layers`` flips one sum bit of the first full-adder group of each of
-these layers in PE 1 during a MODEXP. The next layer takes its input parity
-from the flipped outputs, so only the layer's own check can name the fault,
-and without it the per-pass residue catches the fault a few cycles later.
-The test requires a retry, the correct result and a carry-save alarm of PE 1
-as the oldest entry of the error log.
+We first hold reset for 16 cycles with every other input at X. The flops that
+are known at the end of that are the ones that reset sets, and we take them as
+the control registers. From the first cycle after reset ends, any of them at X
+fails the run. An unreset register such as the PE's fix-pass residue
+accumulator (``fix_acc_reg``, cleared at the start of a fix pass) stays X
+until it is loaded, so it is not in the set, and the flow prints how many
+flops are. ``scripts/gate_xmon.py`` writes the monitor of every flop from the
+netlist.
 
-=====  =================================================  ====================================  ==================================
-Row    Alarm source                                       Test                                  Result
-=====  =================================================  ====================================  ==================================
-36     Parity of product tree layer 0                     ``test-top-fault:csa_layers``         killed by testbench
-37     Parity of product tree layer 1                     ``test-top-fault:csa_layers``         not run
-38     Parity of product tree layer 2                     ``test-top-fault:csa_layers``         not run
-39     Parity of product tree layer 3                     ``test-top-fault:csa_layers``         not run
-40     Parity of product tree layer 4                     ``test-top-fault:csa_layers``         not run
-41     Parity of product tree layer 5                     ``test-top-fault:csa_layers``         not run
-42     Parity of product tree layer 6                     ``test-top-fault:csa_layers``         not run
-43     Parity of product tree layer 7                     ``test-top-fault:csa_layers``         not run
-44     Parity of product tree layer 8                     ``test-top-fault:csa_layers``         killed by testbench
-45     Parity of accumulate tree layer 0                  ``test-top-fault:csa_layers``         not run
-46     Parity of accumulate tree layer 1                  ``test-top-fault:csa_layers``         not run
-47     Parity of accumulate tree layer 2                  ``test-top-fault:csa_layers``         not run
-48     Parity of high-part tree layer 0                   ``test-top-fault:csa_layers``         not run
-49     Parity of high-part tree layer 1                   ``test-top-fault:csa_layers``         not run
-50     Parity of high-part tree layer 2                   ``test-top-fault:csa_layers``         not run
-51     Per-pass residue of the PE                         ``mmarray_smoke-reduced``             killed by testbench
-52     Fix-pass residue of the PE                         ``test-top-fault:fixpass_pe``         killed by testbench
-53     Duplicate of the quotient adder                    ``mmarray_smoke-reduced``             killed by testbench
-54     End check of a multiplication (A*B + Q*N = T*R)    ``test-resid-smoke``                  killed by testbench
-55     Residue prediction of a vector result              ``test-resid-smoke``                  killed by testbench
-56     Residue of a written word at the encoder           ``test-resid-smoke``                  not run
-57     Slot tag check of a read stream                    ``test-datapath-reduced:fault_tag``   killed by testbench
-58     Lockstep compare of lkb_fadd                       ``test-fadd-smoke``                   killed by testbench
-59     lkb_seq count of operations in flight, copy        ``test-seq``                          killed by testbench
-60     lkb_seq verification flags and their copies        ``test-top-fault:seq_issue``          killed by testbench
-61     lkb_seq flight records and their mirror            ``test-seq``                          killed by testbench
-62     lkb_seq prepared descriptor and step state         ``test-seq``                          survived
-63     lkb_seq step counters and their copies             ``test-seq``                          survived
-64     lkb_seq microcode word and its twin                ``test-seq``                          survived
-65     lkb_seq step frame and its mirror                  ``test-top-fault:seq_frame``          killed by testbench
-66     lkb_seq exponent window decoders                   ``test-seq``                          not run
-67     SECDED of the lkb_seq job word                     ``test-seq``                          killed by testbench
-68     SECDED of the operand memory                       ``test-opmem``                        killed by testbench
-69     Bank budget of the operand memory (assertion)      ``test-opmem``                        killed by testbench
-70     Parity of the ring buffer                          ``mmarray_smoke-reduced``             killed by testbench
-71     Ring buffer control and its copies                 ``mmarray_smoke-reduced``             killed by testbench
-=====  =================================================  ====================================  ==================================
+``make gate-pe`` replays one PE's port traffic on the PE netlist. The datapath
+testbench of the reduced build is built again with a recorder bound to PE 1
+(``dv/gate/lkb_gate_pe_rec.sv``), which writes the inputs and outputs of every
+cycle to ``build/gate/pe-<test>.vec`` while the RTL test runs. A test that
+fails in RTL gives no vectors. ``dv/gate/lkb_gate_pe_tb.v`` applies each row
+after the falling edge and compares all 293 output bits with the recorded ones
+just before the next rising edge, from the first row after the recorded reset
+ends. An X counts as a mismatch. The tests are ``mm`` (with the fix pass),
+``prod``, ``qloop`` and ``flush``. The fault tests are left out, because their
+faults are forced inside the RTL PE, and so are ``mmlong`` and ``inflight``,
+to keep the run time down.
 
-On this change 21 of the 36 rows were run, one at a time. 18 of them are
-killed, and rows 62, 63 and 64 (the prepared descriptor compare, the step
-counter copies and the microcode twin of lkb_seq) survive ``test-seq``. Rows
-37 to 43, 45 to 50, 56 and 66 were not run for lack of time; they are listed
-as not run in the table and under known issues, and ``make mutants-checkers``
-runs them.
+``make gate-top`` runs the reduced top-level netlist under a plain Verilog
+testbench (``dv/gate/lkb_gate_top_tb.v``) that drives the AXI4-Lite and AXI4
+ports. After reset and the sweep it loads a 128-bit MONTMUL and a 96-bit
+MODEXP with a 10-bit exponent over the window, submits each over AXI4-Lite,
+checks the completion record (tag and status OK), reads the output region
+and compares it word by word with the result in
+``dv/tests/cases/gate_jobs.hex``. ``dv/tests/cases/gen_gate.py`` writes that
+file with Python's ``pow`` and checks the exponentiation a second time by
+square and multiply. At the end the error log must be empty and RETIRED zero.
+A handshake output (READY, VALID) or ``irq`` at X fails the run in any cycle
+after reset. A payload output (data, ID, response, last) is checked in the
+cycles where its VALID is high only. AXI leaves the payload undefined
+otherwise, and the read FIFO storage of the window and its write ID register
+are not reset, so they are X until the first transfer. Those cycles are
+counted and printed, and they do not fail the run. This is narrower than "no
+X on any output". Making it hold would take a reset of those registers or a
+gate on the payload outputs.
 
-Rows 60 and 65 survived ``test-seq``, the test first named for them. Its
-upsets do not reach the verification flags of an operation in flight (row
-60), and every case of it passed with the frame alarm off (row 65, cause not
-traced). Row 60 now names ``test-top-fault:seq_issue``, which flips the
-verification flag of a multiplication in flight and kills the row: the job
-ends in VERIFY instead of being retried. Row 65 now names
-``test-top-fault:seq_frame``, which flips each frame register and expects the
-frame alarm, and that test kills it.
+``scripts/gate_check.py`` gives the verdict. It fails on any compiler message
+other than the three known lines about the specify paths of the sequential
+cell models (timing is not simulated), on a log line it does not know, on a
+missing summary, and on any mismatch, X or failed job.
 
-Coverage
---------
+==================  =========================================  ============
+Run                 Result                                     Run time
+==================  =========================================  ============
+``gate-pe``, mm     6,160 rows compared, no mismatch, no X     929 s
+``gate-pe``, prod   1,181 rows compared, no mismatch, no X     253 s
+``gate-pe``, qloop  497 rows compared, no mismatch, no X       221 s
+``gate-pe``, flush  1,946 rows compared, no mismatch, no X     482 s
+``gate-top``        FAIL, stopped at cycle 2,367 (below)     52 min
+==================  =========================================  ============
 
-``make coverage`` runs the tests of ``make test``, ``make test-top-fault``
-and ``make test-top-retry`` and every unit test again on coverage models, and
-merges what they reached. ``make coverage-ci`` is its reduced form for CI: it
-leaves out the full-size models (the top level of ``test-top``'s full-size
-runs and ``test-datapath-full``) and runs one seed of the datapath tests. The
-coverage models are built by the ordinary make rules in build folders of
-their own (``build/cov-ci`` and ``build/cov-full``), so they never replace or
-slow the ordinary models. ``dv/cov/coverage.mk`` puts ``dv/cov/bin/verilator``
-first on ``PATH`` for a sub-make with ``BUILD`` set to that folder. The script
-adds ``--coverage-line --coverage-user`` and the define ``LKB_COVERAGE`` to
-every Verilator build, including the unit makefiles that call ``verilator``
-by name, and wraps every built binary so that each run writes its own
-database, ``covdata/<binary>-<test>-<pid>-<time>.dat`` next to the binary.
-``scripts/cov_report.py`` merges all of them with ``verilator_coverage
---write`` and writes ``lines.txt``, ``bins.txt`` and the tables below into
-the build folder's ``report``. It fails when there is no database at all,
-when a line of one cannot be parsed or when the top-level runs wrote no bins.
-A single run that leaves no database is not detected, and its coverage is
-simply missing from the merge.
+In the PE netlist 1,297 of the 1,665 flops are known after reset, and none of
+them was X later in any run. The four replays ran side by side under
+``make -j4 gate-pe``, which took 17 minutes in all with the compile of the
+netlist (about 2 minutes) on a heavily loaded machine. A replay with one
+output bit of one recorded row flipped fails as it should. The vectors were
+recorded from seed 1 of each test.
 
-Some unit testbenches end with ``exit()``, which skips the coverage write at
-the end of Verilator's ``main``. In coverage builds their exit functions
-(``lkb_dp_exit``, ``lkb_opmem_exit``, and libc's ``exit`` where a testbench
-imports it) are replaced by ``dv/cov/lkb_cov_exit.cpp``, which writes the
-database first. The top-level testbench exits that way only on a failure, so
-a failing run, the known failure ``retry_permanent`` included, adds nothing
-to the merge.
+``gate-top`` fails. On the netlist of the current RTL it passed reset and the
+sweep (2,103 cycles), but at cycle 2,367, in the first AXI4 window write,
+``s_axi_awready`` and ``s_axi_arready`` went X and stayed X, so the run made
+no more progress, and it was stopped after 52 minutes. Control flops were X
+from cycle 24 on, right after reset: ``alarm_reg`` of lkb_mmarray, and in
+lkb_resid ``commit_slot_d_reg``, ``commit_slot_d2_reg`` and the stage code
+``s1_code`` of a read stream. The cause has not been traced. The compile of the
+netlist alone took 12 minutes. The testbench and the case file were run on the
+RTL under Verilator (two-state, so the X checks see nothing), where both jobs
+gave the expected results after 295 and 3,594 cycles, and the whole run took
+6,138 cycles, 2,103 of them up to the end of the sweep. The run on the netlist
+uses an earlier build of the testbench whose watchdog was 400,000 cycles and
+whose log is written only at the end.
 
-Line coverage
-~~~~~~~~~~~~~
-
-Verilator places a line coverage point on every procedural block and on
-every branch arm (each ``if``, ``else`` and case item, ``default``
-included), and records the source lines that each point covers. Continuous
-assignments and instances carry no point, so a module built only from them
-(lkb_top, lkb_mmqadd, lkb_mmpe_csa_chk, lkb_res_add, lkb_ram_2048x39) has no
-lines to cover. The report merges the points of every instance and every run
-at one place, counts a source line as hit when a point that holds it ran,
-and lists every point that never ran. ``dv/cov/lines.tsv`` gives the reason
-for each, and a point without one is printed as ``NO REASON RECORDED``.
-
-The table gives the result of ``make coverage-ci`` (reduced size), for the
-modules that have lines. Over all of them, 1352 of 1413 (95.7%) lines were hit and
-665 of 684 points. Four modules stay under the aim of 90%: lkb_mmcsa,
-lkb_secded_enc and lkb_secded_dec, whose uncovered lines are all constant functions
-that run at elaboration, and lkb_seq, with 88.8% (71 of 80) of its lines.
-
-====================  =========  =====  =======  ==========  ======
-Module                Lines hit  Lines  Percent  Points hit  Points
-====================  =========  =====  =======  ==========  ======
-lkb_axi_window.v      23         23     100.0%   6           6
-lkb_axil_slave.v      7          7      100.0%   3           3
-lkb_bank.v            9          9      100.0%   2           2
-lkb_elog.v            31         31     100.0%   11          11
-lkb_fadd.v            5          5      100.0%   4           4
-lkb_fadd_core.v       69         69     100.0%   32          32
-lkb_fadd_decode.v     63         63     100.0%   19          19
-lkb_fadd_guard.v      17         17     100.0%   11          11
-lkb_fadd_lane.v       23         23     100.0%   16          16
-lkb_fadd_ninv.v       11         11     100.0%   3           3
-lkb_fadd_out.v        43         46     93.5%    10          11
-lkb_fadd_read.v       6          6      100.0%   2           2
-lkb_fifo.v            7          7      100.0%   4           4
-lkb_fmgr.v            88         88     100.0%   19          19
-lkb_mmarray.v         57         57     100.0%   28          28
-lkb_mmbypass.v        2          2      100.0%   2           2
-lkb_mmcsa.v           1          25     4.0%     1           7
-lkb_mmpe.v            44         44     100.0%   19          19
-lkb_mmpe_acc.v        14         14     100.0%   6           6
-lkb_mmpe_ctl.v        10         10     100.0%   2           2
-lkb_mmpe_ctl_dup.v    8          8      100.0%   4           4
-lkb_mmpe_res.v        44         44     100.0%   14          14
-lkb_mmsched.v         48         49     98.0%    24          25
-lkb_opmem.v           75         75     100.0%   27          27
-lkb_regs.v            67         67     100.0%   45          45
-lkb_res_check.v       32         32     100.0%   14          14
-lkb_res_secded_dec.v  11         11     100.0%   4           4
-lkb_res_secded_enc.v  7          7      100.0%   4           4
-lkb_res_stream.v      8          8      100.0%   6           6
-lkb_res_tags.v        31         31     100.0%   13          13
-lkb_res_vec.v         47         47     100.0%   20          20
-lkb_resid.v           52         52     100.0%   23          23
-lkb_secded_dec.v      0          7      0.0%     0           2
-lkb_secded_enc.v      0          15     0.0%     0           4
-lkb_seq.v             71         80     88.8%    32          35
-lkb_seq_desc.v        71         72     98.6%    58          59
-lkb_seq_exp.v         1          1      100.0%   1           1
-lkb_seq_hold.v        1          1      100.0%   1           1
-lkb_seq_len.v         8          8      100.0%   7           7
-lkb_seq_mirror.v      2          2      100.0%   2           2
-lkb_seq_step.v        70         70     100.0%   21          21
-lkb_seq_twin.v        22         23     95.7%    14          15
-lkb_seq_ucode.v       117        117    100.0%   116         116
-lkb_seq_win.v         8          8      100.0%   8           8
-lkb_sweep.v           21         21     100.0%   7           7
-====================  =========  =====  =======  ==========  ======
-
-The uncovered points and their reasons:
-
-- ``lkb_fadd_out.v:326`` (elsif): Missing test: no test makes two pending
-  lkb_fadd writes clash, which only a fault in the write path can do. Not
-  written.
-- ``lkb_mmcsa.v:27`` (block): Constant function, called only for localparams
-  at elaboration, so it never runs in simulation.
-- ``lkb_mmcsa.v:34`` (block): Loop of the same constant function (count_at).
-- ``lkb_mmcsa.v:41`` (block): Constant function, called only for localparams
-  at elaboration, so it never runs in simulation.
-- ``lkb_mmcsa.v:48`` (block): Loop of the same constant function
-  (layers_for).
-- ``lkb_mmcsa.v:57`` (block): Constant function, called only for localparams
-  at elaboration, so it never runs in simulation.
-- ``lkb_mmcsa.v:64`` (block): Loop of the same constant function
-  (groups_before).
-- ``lkb_mmsched.v:627`` (case): Unreachable without an upset: state code 3
-  is never assigned, and no test flips state_reg. Missing test (a flip of
-  the schedule state), not written.
-- ``lkb_secded_dec.v:17`` (block): Constant function, called only for
-  localparams at elaboration, so it never runs in simulation.
-- ``lkb_secded_dec.v:24`` (block): Loop of the same constant function
-  (data_position).
-- ``lkb_secded_enc.v:18`` (block): Constant function, called only for the
-  localparam masks at elaboration, so it never runs in simulation.
-- ``lkb_secded_enc.v:25`` (block): Loop of the same constant function
-  (data_position).
-- ``lkb_secded_enc.v:34`` (block): Constant function, called only for the
-  localparam masks at elaboration, so it never runs in simulation.
-- ``lkb_secded_enc.v:40`` (block): Loop of the same constant function
-  (check_mask).
-- ``lkb_seq.v:594`` (elsif): Missing test: a rollback asked for while a
-  failed verification is held, which needs a second alarm between the failed
-  compare and the end of the job. Not written.
-- ``lkb_seq.v:597`` (if): Missing test: a rollback whose checkpoint has lost
-  its parity, which needs a flip of the saved step state before a retry. Not
-  written.
-- ``lkb_seq.v:628`` (elsif): Missing test: a disagreement of the two
-  microcode copies, which needs a flip of the program counter of one copy.
-  No test flips it. Not written.
-- ``lkb_seq_desc.v:130`` (case): Unreachable: slot ids stop at 62 (the K1
-  slot of q), and no operand code resolves to 63.
-- ``lkb_seq_twin.v:140`` (case): Empty default arm: it holds no statement,
-  and no control step with another code reaches it.
-
-Functional coverage
-~~~~~~~~~~~~~~~~~~~
-
-The covergroups are in ``dv/tb/lkb_coverage.svh``, compiled into coverage
-builds only. The scoreboard samples the job bins at every completion with
-status OK. A monitor (``dv/tb/lkb_cov_monitor.svh``, included in
-``lkb_tb_top`` by coverage builds) samples the rest. It watches the two bus
-ports and the unit interfaces that ``design.rst`` describes: ``job_start``,
-``job_end``, ``op_issue`` with ``op_desc``, ``op_commit``, ``op_retry`` with
-``retry_one``, ``dp_flush``, ``op_abort``, ``sweep_busy``, the lock and the
-zeroize command, ``retired_mask``, the SEQ_E read port and the alarm inputs
-of lkb_fmgr. Every cross is a plain cross. ``get_coverage()`` returns 0 under
-Verilator and ``binsof`` is ignored, so the report reads the hits of every
-bin from the merged database, and a bin with no hit is printed as a hole.
-
-==================  ====================================================
 Known issues
 ------------
 
@@ -1259,9 +1350,15 @@ not built yet, or a weakness found by a probe or by reasoning.
   for other registers) has not been written or tried yet.
 - Checker mutant rows 37 to 43, 45 to 50, 56 and 66 were not run on this
   change and are listed as not run in ``dv/mutants/mutants.tsv``.
-- Not built yet: the layout (``make pnr``) and the
-  gate-level check from X. SymbiYosys proofs cover the job queues, release
-  gating, the checker lemmas and the equivalence of mutant row 29.
+- ``make gate-top`` fails. From X, the reduced top-level netlist leaves
+  reset with ``alarm_reg`` of lkb_mmarray and the commit slot and stream
+  stage registers of lkb_resid at X, and after the sweep the AXI4 window's
+  ``s_axi_awready`` and ``s_axi_arready`` go X in the first window write,
+  so no job runs (Gate-level check). The cause has not been traced.
+- The AXI4 payload outputs (``s_axi_rdata``, ``s_axi_rid``, ``s_axi_rresp``,
+  ``s_axi_rlast`` and ``s_axi_bid``) are X after reset until their first
+  transfer, because the window's read FIFO storage and write ID register are
+  not reset. ``make gate-top`` checks them only while their VALID is high.
 
 Formal
 ------

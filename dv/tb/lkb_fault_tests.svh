@@ -43,7 +43,8 @@ typedef enum int {
   FI_PE_LINK0,
   FI_PE_VALID,
   FI_PE_EMIT_WORDS,
-  FI_PE_WORDS
+  FI_PE_WORDS,
+  FI_MASK_COPY
 } lkb_fault_kind;
 
 // pe also selects the element of an array register (the exponent rows, 0 to 2
@@ -66,6 +67,8 @@ typedef enum int {
 // 1 link first, 2 and 3 operand valid, 4 result, 5 quotient, 6 fix-pass quotient),
 // FI_PE_EMIT_WORDS and FI_PE_WORDS a bit of the control's emit and pass word counts, and
 // FI_PE_LINK0 a bit of link word 0 at the input of a PE that starts its pass.
+// FI_MASK_COPY flips a bit of the retirement mask copy of the array (pe 0) or of the registers
+// (pe 1).
 typedef struct {
   lkb_fault_kind kind;
   int pe;
@@ -1662,6 +1665,69 @@ class lkb_fault_tests extends lkb_tests;
     endcase
   endtask
 
+  // Retirement mask copies
+
+  // A bit of either copy flipped once raises ARR_CTL with the copy's DETAIL bit. During a job the
+  // datapath is flushed and the job recovers by a retry, and between jobs the alarm is logged and
+  // the next job runs as usual. The mask itself never changes.
+  task test_mask_copy();
+    lkb_key modulus = modulus_key(128, 64);
+    bit [63:0] entries[$];
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+
+    arm_flip(target(FI_MASK_COPY, 0, 3), -1, 0);
+    repeat (20) @(env.ctl.cb);
+    expect_fired("array's mask copy between jobs");
+    disarm();
+    read_log(entries);
+    lkb_report::check(mask_copy_entries(entries, 15) == 1, $sformatf(
+                      "array's mask copy between jobs: %0d ARR_CTL entries with DETAIL bit 15",
+                      mask_copy_entries(entries, 15)));
+    lkb_report::check(count_action(entries, `LKB_ACT_RETRY) == 0 && count_action(
+                      entries, `LKB_ACT_ABORT) == 0, {
+                      "array's mask copy between jobs: retry or abort with no job running"});
+
+    mask_copy_case("array's mask copy in a job", exp_job(modulus, 1),
+                   nth_mm_after(last_table_write() + 1, 5), 0, 15);
+    mask_copy_case("registers' mask copy in a job", exp_job(modulus, 2),
+                   nth_mm_after(last_table_write() + 1, 9), 1, 14);
+  endtask
+
+  function int mask_copy_entries(bit [63:0] entries[$], int detail_bit);
+    int count = 0;
+    foreach (entries[i])
+    if (entries[i][`LKB_ELOG_SRC] == `LKB_ASRC_ARR_CTL && entries[i][32+detail_bit]) count++;
+    return count;
+  endfunction
+
+  task mask_copy_case(string what, lkb_job faulted, int at_issue, int copy, int detail_bit);
+    bit [63:0] entries[$];
+    bit [63:0] earlier[$];
+    bit [ 7:0] allowed[$];
+    if (!found(at_issue, what)) return;
+    read_log(earlier);
+    arm_flip(target(FI_MASK_COPY, copy, copy), at_issue, 10);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    read_log(entries);
+    lkb_report::check(faulted.status == `LKB_STAT_OK, {what, ": the job did not end OK"});
+    lkb_report::check(mask_copy_entries(entries, detail_bit) == mask_copy_entries(
+                      earlier, detail_bit) + 1, $sformatf(
+                      "%s: %0d new ARR_CTL entries with DETAIL bit %0d, one expected", what,
+                      mask_copy_entries(entries, detail_bit) - mask_copy_entries(earlier, detail_bit),
+                      detail_bit));
+    lkb_report::check(count_action(entries, `LKB_ACT_RETRY) > count_action(earlier, `LKB_ACT_RETRY),
+                      {what, ": no RETRY entry"});
+    lkb_report::check(count_action(entries, `LKB_ACT_RETIRE) == 0 && count_action(
+                      entries, `LKB_ACT_ABORT) == 0, {what, ": retire or abort entry"});
+    if (faulted.status != `LKB_STAT_OK) show_log(what);
+    expect_regs_after(what, 0, 0);
+  endtask
+
   // Row of e in a window decoder
 
   // The row of e is read at the start of RSA_CRT and first used at the top
@@ -1751,6 +1817,7 @@ class lkb_fault_tests extends lkb_tests;
       "seq_issue": test_seq_issue();
       "seq_state": test_seq_state();
       "seq_erow": test_seq_erow();
+      "mask_copy": test_mask_copy();
       "pe_qf_flip": test_pe_local("qf");
       "pe_link0_flip": test_pe_local("link0");
       "pe_valid_flip": test_pe_local("valid");

@@ -20,7 +20,7 @@ is Verilog-2005 for ASAP7 at 480 MHz.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, file lists `lkb_full.f`, `lkb_reduced.f`, `lkb_formal.f`, bound checkers in `rtl/checkers/`, the SRAM simulation model in `rtl/models/` |
-| `dv/` | Top-level testbench (`dv/tb/`), unit testbenches (`dv/unit/`), SymbiYosys harnesses (`dv/formal/`), generated keys (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
+| `dv/` | Top-level testbench (`dv/tb/`), unit testbenches (`dv/unit/`), SymbiYosys harnesses (`dv/formal/`), gate-level testbenches (`dv/gate/`), generated keys and cases (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
 | `doc/` | `interface.rst` (ports and registers), `design.rst` (units and algorithm), `design_review.rst`, `verification.rst` |
 | `sw/` | `lkb_pka_regs.h`, the register header for software |
 | `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
@@ -99,7 +99,11 @@ functional coverage bins at the reduced size, with every uncovered line and
 every hole listed in `doc/verification.rst`. The full-size merge,
 `make coverage`, is defined but has not been run yet.
 
-Not built yet: layout and the gate-level check.
+`make gate` simulates the netlists of one PE and of the reduced top level
+from X in Icarus. The PE gives the RTL's outputs on every compared cycle of
+four datapath tests. The top level fails: control flops and the AXI4
+window's READY outputs go X, so no job runs (`doc/verification.rst`).
+
 SymbiYosys proves the job queue, release gating without a depth bound
 (the retry of one chain included), the checker lemmas of the PE trees and
 the residue arithmetic, and one mutant's equivalence (`make formal`, outside
@@ -124,7 +128,7 @@ is argued in `doc/verification.rst`, not proved.
 | Stuck-at detection coverage, one PE (random sample of 49,110 of 311,458 faults; the whole-list run did not finish) | 99.95% | 99% | `make detect-pe` |
 | Stuck-at detection coverage, lkb_fadd with its downstream checks (sample of 24,570 faults) | 100.00% | 99% | `make detect-fadd` |
 | One PE alone, worst slack at 480 MHz, slow corner, before placement | +172.6 ps | 0 | `make synth-pe` |
-| Reduced top level (4 PEs), worst slack at 480 MHz | +210.6 ps | 0 | `make synth-reduced` |
+| Reduced top level (4 PEs), worst slack at 480 MHz | +202.1 ps | 0 | `make synth-reduced` |
 | Whole design, worst slack at 480 MHz | +88.7 ps | 0 | `make synth` |
 | Whole design, cells | 2,189,729 | | `make synth` |
 
