@@ -435,6 +435,8 @@ Output        Raised when
 ``err_ctl``   A pass emits the wrong word count, a pass starts without the
               first link word, or the counter copy disagrees
 ``err_fix``   A fix-bus word fails its parity at the PE's fix input register
+``err_op``    The register errors of this report are all operand words of
+              one chain, which ``err_op_chain`` names
 ============  ===============================================================
 
 The fix pass is checked with
@@ -453,13 +455,33 @@ the check is made, one cycle after the last accumulate cycle, so
 ``err_pass`` of a fix pass is asserted in the cycle of the array's last
 result word and the array needs no extra cycle.
 
-A bad fix-bus word is never the PE's fault. The product stage uses the bus
-word in the cycle it arrives, and ``fix_prev_reg`` holds the same word one
-cycle later, which is when the registered tree flags of that cycle are
-looked at. When ``err_fix`` fires, the PE drops ``err_csa``, ``err_reg`` and
-the fix-pass ``err_pass`` for the rest of the pass, because a bad N word
-makes all of them fire too. The array reports ``err_fix`` as FIXBUS with no
-PE named, so a stuck bus bit ends in an abort and never in a retirement.
+The product stage uses the fix-bus word in the cycle it arrives, and
+``fix_prev_reg`` holds the same word one cycle later, which is when the
+registered tree flags of that cycle are looked at. When ``err_fix`` fires,
+the PE drops ``err_csa``, the ``err_reg`` of its own registers and the
+fix-pass ``err_pass`` for the rest of the pass, because a bad N word makes
+all of them fire too. The operand word checks stay on, because those words
+never come from the bus and may belong to the other multiplication in flight.
+
+A bad word on ``fix_prev_reg`` is either the bus's fault or a fault of that
+register, and only the second should retire the PE. The array checks the
+parity of ``fix_word_reg`` where it drives the bus, and the PE reports the
+same word two cycles later. If the bus check failed for that word, the array
+raises FIXBUS with no PE named, so a stuck bus bit ends in an abort and never
+in a retirement. Otherwise the fault is in the PE's own input register and
+the array raises PE_REG naming the PE, the word loaded into the register and
+the iteration of the fix pass, so a stuck bit there retires the PE like any
+other register fault (``test-top-fault`` ``fixin_pe``).
+
+Every operand register of the PE and of the bypass carries a chain bit
+beside the word. The feed register sets it to the chain of the schedule that
+loaded the word, and each slot passes it on with the word, so a PE knows the
+chain of the B and Ñ words it forwards even while it runs no pass or runs a
+pass of the other chain. The PE raises ``err_op`` when every register error
+of a cycle is an operand word of one chain. An operand word error together
+with an error of another register, or two bad operand words of different
+chains, leaves ``err_op`` low and counts as an error of the PE's own
+registers.
 
 The counter copy counts down in complemented form from its own start and
 stop conditions. It compares the run flags every cycle and the counter values
@@ -615,8 +637,12 @@ link parity
 Feed register parity, A       FEED                    chain
 word parity, bypass operand
 parity
-Fix bus parity, at the array  FIXBUS                  chain
+Fix bus parity at the array,  FIXBUS                  chain
 and at the fix PE's input
+when the array's check
+failed for the same word
+Fix PE's input register       PE_REG                  PE, word, iteration, chain
+parity with a good bus word
 Iteration and word counts,    ARR_CTL                 chain
 duplicated counters,
 lengths, issue to a busy
@@ -686,26 +712,28 @@ FEED, feed register parity         The chain whose schedule loaded the B and Ñ
 FEED, A word parity                The schedule that holds the word
 FIXBUS, at the array register      The chain of the fix pass, if a fix word
                                    was loaded (``fix_live_reg``)
-FIXBUS, at a PE's fix input        The chain of that PE's fix pass
+FIXBUS or PE_REG, at a PE's fix     The chain of that PE's fix pass
+input
 ARR_CTL, result word parity        The chain that emitted the word
+PE_REG and FEED, operand word      The chain bit that travels with the word
+parity in a PE or a bypass
 PE errors in the first two cycles  The chain whose schedule ran, if only one
 of a pass or between passes, and   schedule ran in this cycle and the two
-RING and FEED from a retired       before
-slot's bypass
+RING from a retired slot's bypass  before
 =================================  ============================================
 
 Every other error clears ``alarm_one`` for the cycle, so that alarm flushes
 both chains. These are a fix-bus word with no fix pass, every other ARR_CTL
 check, and the errors of the last row while both schedules run. A PE between
-passes forwards operand words of either chain under the chain of its last
-pass, and a retired slot records no chain at all. While one schedule runs
+passes holds its other registers under the chain of its last pass, and a
+retired slot's link lane records no chain at all. While one schedule runs
 alone, every word in the ring belongs to its operation, or to the last round
 of the other operation after all its passes have ended, where nothing reads
 it any more. A tied alarm carries the chain it is tied to, not the slot's
-recorded chain. A bad feed word keeps its wrong parity as it travels
-on, so PEs between passes further down the ring report it again. When that
-happens while both schedules run, the fault flushes both chains even though
-the first error was tied. The ARR_CTL checks watch the schedules, the ring buffer
+recorded chain. A bad feed word keeps its wrong parity as it travels on, so
+every PE and bypass further down the ring reports it again, and the chain
+bit beside the word ties each of those reports to the chain whose schedule
+loaded it, whichever schedules run. The ARR_CTL checks watch the schedules, the ring buffer
 pointers, the result stream and the issue, which both chains share. A wrong
 count there can place a pass, a read or a result word of the other
 operation, and a shift by whole words does not

@@ -466,6 +466,7 @@ module lkb_mmarray #(
   wire [NUM_PE:0] op_b_par;
   wire [(NUM_PE+1)*WW-1:0] op_nt;
   wire [NUM_PE:0] op_nt_par;
+  wire [NUM_PE:0] op_chain;
   wire [NUM_PE-1:0] pe_emit_valid;
   wire [NUM_PE*CSW-1:0] pe_emit_word;
   wire [NUM_PE*2-1:0] pe_emit_par;
@@ -479,11 +480,14 @@ module lkb_mmarray #(
   wire [NUM_PE-1:0] pe_err_pass;
   wire [NUM_PE-1:0] pe_err_ctl;
   wire [NUM_PE-1:0] pe_err_fix;
+  wire [NUM_PE-1:0] pe_err_op;
+  wire [NUM_PE-1:0] pe_err_op_chain;
   wire [NUM_PE*`LKB_WIDX_W-1:0] pe_err_word;
   wire [NUM_PE*`LKB_ITER_W-1:0] pe_err_iter;
   wire [NUM_PE-1:0] pe_busy;
   wire [NUM_PE-1:0] by_err_link;
   wire [NUM_PE-1:0] by_err_op;
+  wire [NUM_PE-1:0] by_err_op_chain;
 
   assign link_valid[0] = head_act;
   assign link_first[0] = head_first;
@@ -496,6 +500,7 @@ module lkb_mmarray #(
   assign op_b_par[0] = feed_b_par_reg;
   assign op_nt[WW-1:0] = feed_nt_reg;
   assign op_nt_par[0] = feed_nt_par_reg;
+  assign op_chain[0] = feed_chain_reg;
 
   genvar k;
   generate
@@ -511,6 +516,7 @@ module lkb_mmarray #(
       wire pe_op_b_par;
       wire [WW-1:0] pe_op_nt;
       wire pe_op_nt_par;
+      wire pe_op_chain;
       wire by_link_valid;
       wire by_link_first;
       wire [WW-1:0] by_link_sum;
@@ -522,6 +528,7 @@ module lkb_mmarray #(
       wire by_op_b_par;
       wire [WW-1:0] by_op_nt;
       wire by_op_nt_par;
+      wire by_op_chain;
       wire slot_res_chain = slot_chain_reg[k];
 
       lkb_mmpe u_pe (
@@ -550,6 +557,7 @@ module lkb_mmarray #(
           .s_op_b_par      (op_b_par[k]),
           .s_op_nt         (op_nt[k*WW+:WW]),
           .s_op_nt_par     (op_nt_par[k]),
+          .s_op_chain      (op_chain[k]),
           .fix_word        (fix_word_reg),
           .fix_par         (fix_par_reg),
           .m_link_valid    (pe_link_valid),
@@ -563,6 +571,7 @@ module lkb_mmarray #(
           .m_op_b_par      (pe_op_b_par),
           .m_op_nt         (pe_op_nt),
           .m_op_nt_par     (pe_op_nt_par),
+          .m_op_chain      (pe_op_chain),
           .emit_valid      (pe_emit_valid[k]),
           .emit_word       (pe_emit_word[k*CSW+:CSW]),
           .emit_par        (pe_emit_par[k*2+:2]),
@@ -576,6 +585,8 @@ module lkb_mmarray #(
           .err_pass        (pe_err_pass[k]),
           .err_ctl         (pe_err_ctl[k]),
           .err_fix         (pe_err_fix[k]),
+          .err_op          (pe_err_op[k]),
+          .err_op_chain    (pe_err_op_chain[k]),
           .err_word        (pe_err_word[k*`LKB_WIDX_W+:`LKB_WIDX_W]),
           .err_iter        (pe_err_iter[k*`LKB_ITER_W+:`LKB_ITER_W]),
           .busy            (pe_busy[k])
@@ -597,6 +608,7 @@ module lkb_mmarray #(
           .s_op_b_par      (op_b_par[k]),
           .s_op_nt         (op_nt[k*WW+:WW]),
           .s_op_nt_par     (op_nt_par[k]),
+          .s_op_chain      (op_chain[k]),
           .m_link_valid    (by_link_valid),
           .m_link_first    (by_link_first),
           .m_link_sum      (by_link_sum),
@@ -608,8 +620,10 @@ module lkb_mmarray #(
           .m_op_b_par      (by_op_b_par),
           .m_op_nt         (by_op_nt),
           .m_op_nt_par     (by_op_nt_par),
+          .m_op_chain      (by_op_chain),
           .err_link        (by_err_link[k]),
-          .err_op          (by_err_op[k])
+          .err_op          (by_err_op[k]),
+          .err_op_chain    (by_err_op_chain[k])
       );
 
       // Slot output
@@ -624,6 +638,7 @@ module lkb_mmarray #(
       assign op_b_par[k+1] = mask_reg[k] ? by_op_b_par : pe_op_b_par;
       assign op_nt[(k+1)*WW+:WW] = mask_reg[k] ? by_op_nt : pe_op_nt;
       assign op_nt_par[k+1] = mask_reg[k] ? by_op_nt_par : pe_op_nt_par;
+      assign op_chain[k+1] = mask_reg[k] ? by_op_chain : pe_op_chain;
     end
   endgenerate
 
@@ -640,6 +655,7 @@ module lkb_mmarray #(
   wire tail_op_b_par = op_b_par[NUM_PE];
   wire [WW-1:0] tail_op_nt = op_nt[NUM_PE*WW+:WW];
   wire tail_op_nt_par = op_nt_par[NUM_PE];
+  wire tail_op_chain = op_chain[NUM_PE];
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Result and quotient streams, from the one PE that emits in a cycle
@@ -723,6 +739,22 @@ module lkb_mmarray #(
   wire array_shared_err = multi_emit_err || ring_ctl_err || both_fire_err || issue_err_reg;
   wire array_ctl_err = array_shared_err || res_par_err;
 
+  // Fix bus check where the bus is driven, two cycles later when the PEs report the same word
+  // from their own input registers. A PE error without it is that PE's own register fault.
+  reg fix_bus_d1_reg;
+  reg fix_bus_d2_reg;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fix_bus_d1_reg <= 1'b0;
+      fix_bus_d2_reg <= 1'b0;
+    end else begin
+      fix_bus_d1_reg <= fix_par_err;
+      fix_bus_d2_reg <= fix_bus_d1_reg;
+    end
+  end
+  wire [NUM_PE-1:0] pe_fix_bus = pe_err_fix & {NUM_PE{fix_bus_d2_reg}};
+  wire [NUM_PE-1:0] pe_fix_own = pe_err_fix & ~{NUM_PE{fix_bus_d2_reg}};
+
   // Alarm selection: the lowest PE with an error, then the sources that name no PE
   reg pe_hit;
   reg [`LKB_PE_W-1:0] pe_sel;
@@ -738,14 +770,14 @@ module lkb_mmarray #(
     pe_word  = {`LKB_WIDX_W{1'b0}};
     pe_iter  = {`LKB_ITER_W{1'b0}};
     for (c = NUM_PE - 1; c >= 0; c = c - 1) begin
-      if (pe_err_csa[c] || pe_err_reg[c] || pe_err_qadd[c] || pe_err_pass[c]) begin
+      if (pe_err_csa[c] || pe_err_reg[c] || pe_err_qadd[c] || pe_err_pass[c] || pe_fix_own[c]) begin
         pe_hit = 1'b1;
         pe_sel = c[`LKB_PE_W-1:0];
-        pe_chain = slot_chain_reg[c];
+        pe_chain = (pe_err_op[c] && !pe_err_csa[c]) ? pe_err_op_chain[c] : slot_chain_reg[c];
         pe_word = pe_err_word[c*`LKB_WIDX_W+:`LKB_WIDX_W];
         pe_iter = pe_err_iter[c*`LKB_ITER_W+:`LKB_ITER_W];
         pe_src   = pe_err_csa[c] ? `LKB_ASRC_PE_CSA :
-                   pe_err_reg[c] ? `LKB_ASRC_PE_REG :
+                   (pe_err_reg[c] || pe_fix_own[c]) ? `LKB_ASRC_PE_REG :
                    pe_err_qadd[c] ? `LKB_ASRC_PE_QADD : `LKB_ASRC_PE_PASS;
       end
     end
@@ -753,9 +785,10 @@ module lkb_mmarray #(
 
   wire bypass_link_err = |by_err_link;
   wire bypass_op_err = |by_err_op;
-  wire bypass_chain = |((by_err_link | by_err_op) & slot_chain_reg);
-  wire pe_fix_err = |pe_err_fix;
-  wire pe_fix_chain = |(pe_err_fix & slot_chain_reg);
+  wire bypass_link_chain = |(by_err_link & slot_chain_reg);
+  wire bypass_op_chain = |(by_err_op & by_err_op_chain);
+  wire pe_fix_err = |pe_fix_bus;
+  wire pe_fix_chain = |(pe_fix_bus & slot_chain_reg);
   wire pe_ctl_err = |pe_err_ctl;
   wire pe_ctl_chain = |(pe_err_ctl & slot_chain_reg);
 
@@ -769,10 +802,10 @@ module lkb_mmarray #(
       src_chain = pe_chain;
     end else if (ring_par_err || bypass_link_err) begin
       src_sel   = `LKB_ASRC_RING;
-      src_chain = ring_par_err ? sc_head_act[1] : bypass_chain;
+      src_chain = ring_par_err ? sc_head_act[1] : bypass_link_chain;
     end else if (feed_par_err || (|sc_feed_err) || bypass_op_err) begin
-      src_sel   = `LKB_ASRC_FEED;
-      src_chain = feed_par_err ? feed_chain_reg : ((|sc_feed_err) ? sc_feed_err[1] : bypass_chain);
+      src_sel = `LKB_ASRC_FEED;
+      src_chain = feed_par_err ? feed_chain_reg : ((|sc_feed_err) ? sc_feed_err[1] : bypass_op_chain);
     end else if (fix_par_err || pe_fix_err) begin
       src_sel   = `LKB_ASRC_FIXBUS;
       src_chain = fix_par_err ? fix_chain_reg : pe_fix_chain;
@@ -786,11 +819,11 @@ module lkb_mmarray #(
   // An alarm belongs to one chain only when every error of the cycle checks data of that chain's
   // operation: PE errors from PEs that ran a pass of the chain in the two cycles the errors report
   // on, a ring buffer word popped for the chain's round, a feed or A word loaded by its schedule,
-  // a fix-bus word of its fix pass and a result word it emitted. A PE between passes forwards
-  // operand words of either chain under the chain of its last pass, and a retired slot's bypass
-  // has no chain, so their errors belong to a chain only while no other schedule has run in the
-  // cycles they report on. The other control checks steer what both chains share, so any of them
-  // flushes both.
+  // a fix-bus word of its fix pass, a result word it emitted and an operand word that carries its
+  // chain bit down the ring. A PE between passes holds other registers under the chain of its last
+  // pass, and a retired slot's link lane has no chain, so their other errors belong to a chain
+  // only while no other schedule has run in the cycles they report on. The other control checks
+  // steer what both chains share, so any of them flushes both.
   reg [NUM_PE-1:0] busy_d1_reg;
   reg [NUM_PE-1:0] busy_d2_reg;
   reg [NUM_PE-1:0] chain_d1_reg;
@@ -800,20 +833,26 @@ module lkb_mmarray #(
   wire [1:0] run_recent = sched_running | run_d1_reg | run_d2_reg;
   wire lone_run = run_recent[0] != run_recent[1];
   wire lone_chain = run_recent[1];
-  wire [NUM_PE-1:0] pe_err_any = pe_err_csa | pe_err_reg | pe_err_qadd | pe_err_pass;
+  wire [NUM_PE-1:0] pe_err_any = pe_err_csa | (pe_err_reg & ~pe_err_op) | pe_err_qadd | pe_err_pass;
   wire [NUM_PE-1:0] pe_err_loose = pe_err_any &
       ~(busy_d1_reg & busy_d2_reg & ~(chain_d1_reg ^ slot_chain_reg));
   wire fix_live_err = fix_par_err && fix_live_reg;
   wire [NUM_PE-1:0] pe_owned_err = pe_err_any | pe_err_fix;
 
-  wire forward_err = (|pe_err_loose) || bypass_link_err || bypass_op_err;
-  wire tied_err1 = (|(pe_owned_err & slot_chain_reg)) || (ring_par_err && sc_head_act[1]) ||
+  wire [NUM_PE-1:0] op_err_of1 = (pe_err_op & pe_err_op_chain) | (by_err_op & by_err_op_chain);
+  wire [NUM_PE-1:0] op_err_of0 = (pe_err_op & ~pe_err_op_chain) | (by_err_op & ~by_err_op_chain);
+
+  wire forward_err = (|pe_err_loose) || bypass_link_err;
+  wire tied_err1 = (|(pe_owned_err & slot_chain_reg)) || (|op_err_of1) ||
+      (ring_par_err && sc_head_act[1]) ||
       (feed_par_err && feed_chain_reg) || sc_feed_err[1] || (fix_live_err && fix_chain_reg) ||
       (res_par_err && res_chain_reg) || (forward_err && lone_run && lone_chain);
-  wire tied_err0 = (|(pe_owned_err & ~slot_chain_reg)) || (ring_par_err && !sc_head_act[1]) ||
+  wire tied_err0 = (|(pe_owned_err & ~slot_chain_reg)) || (|op_err_of0) ||
+      (ring_par_err && !sc_head_act[1]) ||
       (feed_par_err && !feed_chain_reg) || sc_feed_err[0] || (fix_live_err && !fix_chain_reg) ||
       (res_par_err && !res_chain_reg) || (forward_err && lone_run && !lone_chain);
-  wire shared_err = (forward_err && !lone_run) || (fix_par_err && !fix_live_reg) || (|sc_ctl_err) || pe_ctl_err || array_shared_err;
+  wire shared_err = (forward_err && !lone_run) || (fix_par_err && !fix_live_reg) ||
+      (|sc_ctl_err) || pe_ctl_err || array_shared_err;
 
   always @(posedge clk) begin
     if (!rst_n) begin

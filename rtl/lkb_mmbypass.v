@@ -25,6 +25,7 @@ module lkb_mmbypass (
     input wire                   s_op_b_par,
     input wire [`LKB_WORD_W-1:0] s_op_nt,
     input wire                   s_op_nt_par,
+    input wire                   s_op_chain,
 
     // Downstream link and operand words
     output wire                   m_link_valid,
@@ -38,15 +39,17 @@ module lkb_mmbypass (
     output wire                   m_op_b_par,
     output wire [`LKB_WORD_W-1:0] m_op_nt,
     output wire                   m_op_nt_par,
+    output wire                   m_op_chain,
 
     // Parity failures at the output stage
     output wire err_link,
-    output wire err_op
+    output wire err_op,
+    output wire err_op_chain
 );
 
   localparam WW = `LKB_WORD_W;
   localparam LINK_W = 2 + WW + WW + 1 + 2;
-  localparam OP_W = 1 + WW + 1 + WW + 1;
+  localparam OP_W = 1 + 1 + WW + 1 + WW + 1;
 
   reg [LINK_W-1:0] link1_reg;
   reg [LINK_W-1:0] link2_reg;
@@ -54,11 +57,12 @@ module lkb_mmbypass (
   reg [OP_W-1:0] op2_reg;
   reg err_link_reg;
   reg err_op_reg;
+  reg err_op_chain_reg;
 
   wire [LINK_W-1:0] link_in = {
     s_link_valid, s_link_first, s_link_carry_par, s_link_sum_par, s_link_carry, s_link_sum
   };
-  wire [OP_W-1:0] op_in = {s_op_valid, s_op_nt_par, s_op_nt, s_op_b_par, s_op_b};
+  wire [OP_W-1:0] op_in = {s_op_chain, s_op_valid, s_op_nt_par, s_op_nt, s_op_b_par, s_op_b};
 
   // Output stage fields
   wire link_valid = link2_reg[LINK_W-1];
@@ -66,7 +70,8 @@ module lkb_mmbypass (
   wire [WW:0] link_carry = link2_reg[2*WW:WW];
   wire link_sum_par = link2_reg[2*WW+1];
   wire link_carry_par = link2_reg[2*WW+2];
-  wire op_valid = op2_reg[OP_W-1];
+  wire op_chain = op2_reg[OP_W-1];
+  wire op_valid = op2_reg[OP_W-2];
   wire [WW-1:0] op_b = op2_reg[WW-1:0];
   wire op_b_par = op2_reg[WW];
   wire [WW-1:0] op_nt = op2_reg[2*WW:WW+1];
@@ -93,11 +98,13 @@ module lkb_mmbypass (
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
-      err_link_reg <= 1'b0;
-      err_op_reg   <= 1'b0;
+      err_link_reg     <= 1'b0;
+      err_op_reg       <= 1'b0;
+      err_op_chain_reg <= 1'b0;
     end else begin
-      err_link_reg <= retired && link_bad;
-      err_op_reg   <= retired && op_bad;
+      err_link_reg     <= retired && link_bad;
+      err_op_reg       <= retired && op_bad;
+      err_op_chain_reg <= op_chain;
     end
   end
 
@@ -112,7 +119,9 @@ module lkb_mmbypass (
   assign m_op_b_par = op_b_par;
   assign m_op_nt = op_nt;
   assign m_op_nt_par = op_nt_par;
+  assign m_op_chain = op_chain;
   assign err_link = err_link_reg;
   assign err_op = err_op_reg;
+  assign err_op_chain = err_op_chain_reg;
 
 endmodule

@@ -41,6 +41,7 @@ module lkb_mmpe (
     input wire                   s_op_b_par,
     input wire [`LKB_WORD_W-1:0] s_op_nt,
     input wire                   s_op_nt_par,
+    input wire                   s_op_chain,
 
     // Fix bus
     input wire [`LKB_WORD_W-1:0] fix_word,
@@ -60,6 +61,7 @@ module lkb_mmpe (
     output wire                   m_op_b_par,
     output wire [`LKB_WORD_W-1:0] m_op_nt,
     output wire                   m_op_nt_par,
+    output wire                   m_op_chain,
 
     // Result words, quotients
     output wire                   emit_valid,
@@ -77,6 +79,8 @@ module lkb_mmpe (
     output wire                   err_pass,
     output wire                   err_ctl,
     output wire                   err_fix,
+    output wire                   err_op,
+    output wire                   err_op_chain,
     output wire [`LKB_WIDX_W-1:0] err_word,
     output wire [`LKB_ITER_W-1:0] err_iter,
     output wire                   busy
@@ -207,6 +211,8 @@ module lkb_mmpe (
   reg                   op2_b_par_reg;
   reg  [        WW-1:0] op2_nt_reg;
   reg                   op2_nt_par_reg;
+  reg                   op1_chain_reg;
+  reg                   op2_chain_reg;
   reg  [        WW-1:0] fix_prev_reg;
   reg                   fix_prev_par_reg;
   reg                   emit_valid_reg;
@@ -372,6 +378,8 @@ module lkb_mmpe (
       op2_b_par_reg      <= 1'b0;
       op2_nt_reg         <= {WW{1'b0}};
       op2_nt_par_reg     <= 1'b0;
+      op1_chain_reg      <= 1'b0;
+      op2_chain_reg      <= 1'b0;
       emit_word_reg      <= {`LKB_CSW_W{1'b0}};
       emit_par_reg       <= 2'b00;
       qf_data_reg        <= {WW{1'b0}};
@@ -436,6 +444,8 @@ module lkb_mmpe (
       op2_b_par_reg    <= op1_b_par_reg;
       op2_nt_reg       <= op1_nt_reg;
       op2_nt_par_reg   <= op1_nt_par_reg;
+      op1_chain_reg    <= s_op_chain;
+      op2_chain_reg    <= op1_chain_reg;
 
       if (normal_start && emit_drop) begin
         emit_word_reg <= {{(WW + 1) {1'b0}}, rs_q};
@@ -561,14 +571,22 @@ module lkb_mmpe (
   wire emit_par_err = emit_valid_reg &&
       (((^emit_word_reg[WW-1:0]) ^ emit_par_reg[0]) || ((^emit_word_reg[`LKB_CSW_W-1:WW]) ^ emit_par_reg[1]));
 
-  wire reg_err_now = link_par_err || acc_reg_par_err || mul_reg_par_err || op1_par_err ||
-      op2_par_err || emit_par_err || delay_par_err;
+  wire own_reg_err = link_par_err || acc_reg_par_err || mul_reg_par_err || emit_par_err ||
+      delay_par_err;
+  wire op_err = op1_par_err || op2_par_err;
+  wire reg_err_now = own_reg_err || op_err;
+
+  // Operand words pass through for whichever chain loaded them, so their errors carry that chain
+  wire op_chain_split = op1_par_err && op2_par_err && (op1_chain_reg != op2_chain_reg);
+  wire op_err_chain = op2_par_err ? op2_chain_reg : op1_chain_reg;
 
   // Fix-bus word, checked at the PE's own input register
   //
-  // A bad word is the bus's fault, not this PE's, so it is reported on err_fix and every PE-named
-  // alarm of the rest of the fix pass is dropped. The word in fix_prev_reg is the one the product
-  // stage used a cycle earlier, which is also when the tree flags below were taken.
+  // A bad word makes every check of the rest of the fix pass fire, so it is reported on err_fix
+  // alone and the array decides from its own bus check whether the bus or this register is at
+  // fault. Operand words never come from the bus, so their checks stay on. The word in
+  // fix_prev_reg is the one the product stage used a cycle earlier, which is also when the tree
+  // flags below were taken.
   wire fix_bad = (fix_on || fix_end_reg) && ((^fix_prev_reg) ^ fix_prev_par_reg);
   reg fix_fault_reg;
   always @(posedge clk) begin
@@ -593,7 +611,7 @@ module lkb_mmpe (
   wire [XW-1:0] cyc_base = {1'b0, pass_cyc_reg} - (fix_on ? FIX_WORD_SKEW : {XW{1'b0}});
   wire [XW-1:0] cyc_back1 = cyc_base - ONE_BACK;
   wire [XW-1:0] cyc_back2 = cyc_base - TWO_BACK;
-  wire reg_back1_err = link_par_err || acc_reg_par_err || emit_par_err || op1_par_err;
+  wire reg_back1_err = link_par_err || acc_reg_par_err || emit_par_err || op1_par_err || fix_bad;
   wire [XW-1:0] word_pick = csa_err ? tree_cyc_reg :
       op2_par_err ? cyc_back2 : reg_back1_err ? cyc_back1 : cyc_base;
   wire [`LKB_WIDX_W-1:0] word_now = word_pick[XW-1] ? {`LKB_WIDX_W{1'b0}} :
@@ -613,6 +631,8 @@ module lkb_mmpe (
   reg err_pass_reg;
   reg err_ctl_reg;
   reg err_fix_reg;
+  reg err_op_reg;
+  reg err_op_chain_reg;
   reg [`LKB_WIDX_W-1:0] err_word_reg;
   reg [`LKB_ITER_W-1:0] err_iter_reg;
   wire any_start = normal_start || fix_start;
@@ -625,21 +645,23 @@ module lkb_mmpe (
       err_pass_reg <= 1'b0;
       err_ctl_reg  <= 1'b0;
       err_fix_reg  <= 1'b0;
+      err_op_reg   <= 1'b0;
       err_word_reg <= {`LKB_WIDX_W{1'b0}};
       err_iter_reg <= {`LKB_ITER_W{1'b0}};
     end else begin
       err_csa_reg  <= csa_err && !fix_quiet && !retired;
-      err_reg_reg  <= reg_err_now && !fix_quiet && !retired;
+      err_reg_reg  <= ((own_reg_err && !fix_quiet) || op_err) && !retired;
       err_qadd_reg <= qadd_err && !retired;
       err_pass_reg <= (pass_mismatch || (fix_mismatch && !fix_quiet)) && !retired;
       err_ctl_reg  <= (count_err || link_start_err || ctl_dup_err) && !retired;
       err_fix_reg  <= fix_bad && !retired;
+      err_op_reg   <= op_err && !(own_reg_err && !fix_quiet) && !op_chain_split && !retired;
 
       // The word and iteration follow the source that the array reports first
       if (csa_err) begin
         err_word_reg <= word_now;
         err_iter_reg <= tree_iter_reg;
-      end else if (reg_err_now) begin
+      end else if (reg_err_now || fix_bad) begin
         err_word_reg <= any_start ? {`LKB_WIDX_W{1'b0}} : word_now;
         err_iter_reg <= any_start ? start_iter : iter;
       end else if (pass_mismatch) begin
@@ -655,6 +677,12 @@ module lkb_mmpe (
     end
   end
 
+  // Chain of the operand words behind err_op
+  always @(posedge clk) begin
+    if (!rst_n || flush) err_op_chain_reg <= 1'b0;
+    else err_op_chain_reg <= op_err_chain;
+  end
+
   // Own link and operand registers; the retirement bypass is built by the array
   assign m_link_valid = link_valid_reg;
   assign m_link_first = link_first_reg;
@@ -667,6 +695,7 @@ module lkb_mmpe (
   assign m_op_b_par = op2_b_par_reg;
   assign m_op_nt = op2_nt_reg;
   assign m_op_nt_par = op2_nt_par_reg;
+  assign m_op_chain = op2_chain_reg;
 
   assign emit_valid = emit_valid_reg && !retired;
   assign emit_word = emit_word_reg;
@@ -682,6 +711,8 @@ module lkb_mmpe (
   assign err_pass = err_pass_reg;
   assign err_ctl = err_ctl_reg;
   assign err_fix = err_fix_reg;
+  assign err_op = err_op_reg;
+  assign err_op_chain = err_op_chain_reg;
   assign err_word = err_word_reg;
   assign err_iter = err_iter_reg;
   assign busy = acc_on || fix_on || count_chk_reg || chk_pending_reg || fix_end_reg;

@@ -133,7 +133,7 @@ module lkb_fault_inject (
           return lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].array_decode_reg &&
               lkb_tb_top.dut.u_opmem.g_bank[`LKB_BANK_MD].u_bank.check_decode_reg[1];
       end
-      FI_PE_FIX_PREV: begin
+      FI_PE_FIX_PREV, FI_PE_FIX_IN: begin
         case (target.pe)
           0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_on;
           1: return lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_on;
@@ -217,7 +217,7 @@ module lkb_fault_inject (
       FI_FADD_OPC: return lkb_tb_top.dut.u_fadd.u_core_main.opc_reg[b];
       FI_FADD_GE: return lkb_tb_top.dut.u_fadd.u_core_main.ge_reg;
       FI_FADD_PHASE: return lkb_tb_top.dut.u_fadd.u_core_main.phase_reg;
-      FI_PE_FIX_PREV: begin
+      FI_PE_FIX_PREV, FI_PE_FIX_IN: begin
         case (target.pe)
           0: return lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_reg[b];
           1: return lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_prev_reg[b];
@@ -318,6 +318,14 @@ module lkb_fault_inject (
       FI_FADD_GE: lkb_tb_top.dut.u_fadd.u_core_main.ge_reg <= value;
       FI_FADD_PHASE: lkb_tb_top.dut.u_fadd.u_core_main.phase_reg <= value;
       FI_PE_FIX_PREV: poke_fix_prev(target, value);
+      FI_PE_FIX_IN: begin
+        case (target.pe)
+          0: lkb_tb_top.dut.u_mmarray.g_pe[0].u_pe.fix_prev_reg[b] <= value;
+          1: lkb_tb_top.dut.u_mmarray.g_pe[1].u_pe.fix_prev_reg[b] <= value;
+          2: lkb_tb_top.dut.u_mmarray.g_pe[2].u_pe.fix_prev_reg[b] <= value;
+          default: lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_prev_reg[b] <= value;
+        endcase
+      end
       FI_FEED_B: lkb_tb_top.dut.u_mmarray.feed_b_reg[b] <= value;
       FI_RES_WORD: lkb_tb_top.dut.u_mmarray.res_word_reg[b] <= value;
       FI_RING_WORD: lkb_tb_top.dut.u_mmarray.ring_head_reg[b] <= value;

@@ -38,7 +38,8 @@ typedef enum int {
   FI_RING_WORD,
   FI_STREAM_ROW,
   FI_MD_READ,
-  FI_RES_WORD
+  FI_RES_WORD,
+  FI_PE_FIX_IN
 } lkb_fault_kind;
 
 // pe also selects the element of an array register (the exponent rows) or,
@@ -1080,6 +1081,36 @@ class lkb_fault_tests extends lkb_tests;
     expect_regs_after("jobs after the fix-pass retirement", 0, 32'h4);
   endtask
 
+  // A stuck bit in one PE's own fix-bus input register fails its parity there
+  // while the bus word is clean, so that PE is retired and the jobs are correct
+  task test_fixin_pe();
+    lkb_key modulus = modulus_key(128, 64);
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$];
+    bit retired = 0;
+    string what = "fix input bit 4 of PE 2 stuck at 1 in fix passes";
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    arm_stuck(target(FI_PE_FIX_IN, 2, 4), 1, -1, 0);
+    lkb_fault_ctl::stuck_when_live = 1;
+    run_faulted(exp_job(modulus, 0), allowed, what);
+    expect_fired(what);
+    read_log(entries);
+    foreach (entries[i])
+      if (entries[i][`LKB_ELOG_ACT] == `LKB_ACT_RETIRE && entries[i][`LKB_ELOG_PE] == 2)
+        retired = 1;
+    lkb_report::check(retired, {what, ": no RETIRE entry naming PE 2"});
+    lkb_report::check(!log_has_source(entries, `LKB_ASRC_FIXBUS), {what, ": FIXBUS entry"});
+    expect_regs_after(what, 0, 32'h4);
+    show_log(what);
+    run_faulted(exp_job(modulus, 1), allowed, "MODEXP after the fix input retirement");
+    run_faulted(job(`LKB_JOB_MONTMUL, modulus, 0, 2), allowed,
+                "MONTMUL after the fix input retirement");
+    disarm();
+    expect_regs_after("jobs after the fix input retirement", 0, 32'h4);
+  endtask
+
   task len_case(lkb_job faulted, lkb_fault_target first, int at_issue, string what);
     bit [7:0] allowed[$];
     int aborts;
@@ -1587,6 +1618,7 @@ class lkb_fault_tests extends lkb_tests;
       "reset_sweep": test_reset_sweep();
       "fixbus_perm": test_fixbus_perm();
       "fixpass_pe": test_fixpass_pe();
+      "fixin_pe": test_fixin_pe();
       "len_flip": test_len_flip();
       "tagvalid_flip": test_tagvalid_flip();
       "wrpath_flip": test_wrpath_flip();

@@ -21,6 +21,7 @@ TOP_FAULT_TESTS := transient_precompute transient_exponent transient_verify tran
   r2_length r3_sweep r4_fadd r5_tag selects selects_crt reset_sweep fixbus_perm fixpass_pe len_flip \
   tagvalid_flip wrpath_flip vec_faults fadd_ctl mm_lenb seq_frame seq_job \
   seq_issue seq_state chain_retry chain_sources
+TOP_FAULT_TESTS += fixin_pe
 TOP_RETRY_TESTS := retry_rollback retry_two_chains retry_other_pe retry_same_pe retry_third \
   retry_permanent retry_permanent_start retry_last_mm retry_soak_a retry_soak_b retry_soak_c \
   retry_soak_pe retry_dst_bank
