@@ -348,6 +348,20 @@ product into lkb_fadd, which checks the two lowest words and adds one.
 Array
 -----
 
+lkb_mmarray holds the slots, the two schedules and the retirement mask. The
+rest sits in modules of its own:
+
+=================  ==============================================================
+Module             Contents
+=================  ==============================================================
+``lkb_mmsched``    Schedule of one chain's operation (one per chain)
+``lkb_mmpe``       Processing element, one per slot
+``lkb_mmbypass``   Retirement bypass, one per slot
+``lkb_mmring``     Feed into slot 0, fix bus register and ring buffer with its head
+``lkb_mmstream``   Result, quotient and q_f streams
+``lkb_mmalarm``    Alarm gather, source selection and the chain tie
+=================  ==============================================================
+
 Slots and passes
 ~~~~~~~~~~~~~~~~
 

@@ -93,6 +93,9 @@ or it is encoded differently from its twin. The kept modules are:
   (there are two).
 - ``lkb_fadd_guard``, the control guard of the vector unit, and the second
   ``lkb_fadd_lane`` and ``lkb_fadd_ninv``.
+- ``lkb_mmring``, the feed, fix bus and ring buffer of the array. Its head
+  flops are loaded with the same values as flops of the schedules and are
+  compared with them, so outside their own module they would be merged.
 
 The complemented copies inside one module are the counters ``iter_inv_reg``
 and ``res_count_inv_reg`` of ``lkb_mmsched``. A counter copy that counts from

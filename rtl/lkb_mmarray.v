@@ -1,11 +1,12 @@
-// Montgomery array: ring of PE slots, ring buffer, result streams and alarm gather
+// Montgomery array: ring of PE slots with their schedules and retirement mask
 //
 // Every slot holds a PE and a registered bypass, and a registered mask picks one of them, so a
 // word never crosses more than one slot in a cycle. Each chain has its own schedule (lkb_mmsched)
 // that starts its passes on the active slots of every round, two cycles apart and rounds
 // max(2*NUM_PE, W) cycles apart, so an operation of the other chain can follow into the ring as
 // soon as the slots it needs are free. T returns from slot NUM_PE-1 to slot 0 through the ring
-// buffer, and the two schedules share the ring, the feed into slot 0 and the fix bus in turn.
+// buffer (lkb_mmring), and the two schedules share the ring, the feed into slot 0 and the fix bus
+// in turn. The result streams (lkb_mmstream) and the alarm gather (lkb_mmalarm) sit beside it.
 
 `include "lkb_defs.vh"
 
@@ -49,11 +50,8 @@ module lkb_mmarray #(
   localparam LW = `LKB_LEN_W;
   localparam RW = `LKB_RES_W;
   localparam CSW = `LKB_CSW_W;
-  localparam LINK_W = WW + WW + 1 + 2;
   localparam RING_DEPTH = (MAX_WORDS + 3 > 2 * NUM_PE + 2) ? MAX_WORDS + 3 - 2 * NUM_PE : 2;
   localparam RING_AW = $clog2(RING_DEPTH);
-  localparam integer RING_LAST_I = RING_DEPTH - 1;
-  localparam [RING_AW-1:0] RING_LAST = RING_LAST_I[RING_AW-1:0];
 
   // A waiting schedule starts its reads this many cycles before its first pass at slot 0
   localparam [8:0] START_LEAD = 9'd7;
@@ -316,144 +314,6 @@ module lkb_mmarray #(
   wire [LW-1:0] emit_words = pick1 ? sc_emit_words[LW+:LW] : sc_emit_words[0+:LW];
   wire emit_drop = pick1 ? sc_emit_drop[1] : sc_emit_drop[0];
 
-  // Feed into slot 0 and the fix bus
-  reg feed_valid_reg;
-  reg feed_chain_reg;
-  reg [WW-1:0] feed_b_reg;
-  reg feed_b_par_reg;
-  reg [WW-1:0] feed_nt_reg;
-  reg feed_nt_par_reg;
-  reg fix_chain_reg;
-  reg [WW-1:0] fix_word_reg;
-  reg fix_par_reg;
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      feed_valid_reg  <= 1'b0;
-      feed_chain_reg  <= 1'b0;
-      feed_b_reg      <= {WW{1'b0}};
-      feed_b_par_reg  <= 1'b0;
-      feed_nt_reg     <= {WW{1'b0}};
-      feed_nt_par_reg <= 1'b0;
-      fix_chain_reg   <= 1'b0;
-      fix_word_reg    <= {WW{1'b0}};
-      fix_par_reg     <= 1'b0;
-    end else begin
-      feed_valid_reg  <= |sc_feed_load;
-      feed_chain_reg  <= sc_feed_load[1];
-      feed_b_reg      <= sc_feed_b[0+:WW] | sc_feed_b[WW+:WW];
-      feed_b_par_reg  <= |sc_feed_b_par;
-      feed_nt_reg     <= sc_feed_nt[0+:WW] | sc_feed_nt[WW+:WW];
-      feed_nt_par_reg <= |sc_feed_nt_par;
-      fix_chain_reg   <= sc_fix_on[1];
-      fix_word_reg    <= sc_fix_word[0+:WW] | sc_fix_word[WW+:WW];
-      fix_par_reg     <= |sc_fix_par;
-    end
-  end
-
-  wire feed_par_err = feed_valid_reg &&
-      (((^feed_b_reg) ^ feed_b_par_reg) || ((^feed_nt_reg) ^ feed_nt_par_reg));
-  wire fix_par_err = (^fix_word_reg) ^ fix_par_reg;
-
-  // Ring buffer from slot NUM_PE-1 back to slot 0
-  //
-  // Words pass straight through while the buffer is empty, so a round can follow 2*NUM_PE cycles
-  // after the previous one. Everything that slot 0 takes from the head comes from flops loaded a
-  // cycle ahead, because PE 0 resolves its quotient from these words in the same cycle: the
-  // schedules' head outputs, the oldest stored word and one select each for the fall-through and
-  // the stored word. Every copy is compared with the signal it copies.
-  wire ring_valid;
-  wire [WW-1:0] ring_sum;
-  wire [WW:0] ring_carry;
-  wire ring_sum_par;
-  wire ring_carry_par;
-  reg [LINK_W-1:0] ring_mem[0:RING_DEPTH-1];
-  reg [RING_AW-1:0] ring_wr_reg;
-  reg [RING_AW-1:0] ring_rd_reg;
-  reg [RING_AW:0] ring_count_reg;
-  reg ring_empty_reg;
-  reg [LINK_W-1:0] ring_head_reg;
-  reg [1:0] head_act_reg;
-  reg [1:0] head_first_reg;
-  reg [1:0] head_zero_reg;
-  reg head_through_reg;
-  reg head_stored_reg;
-
-  wire head_act = |head_act_reg;
-  wire head_first = |head_first_reg;
-  wire head_zero = head_act_reg[1] ? head_zero_reg[1] : head_zero_reg[0];
-  wire head_data = head_act && !head_zero;
-  wire ring_pop = head_data;
-  wire ring_empty = (ring_count_reg == {(RING_AW + 1) {1'b0}});
-  wire ring_one = (ring_count_reg == {{RING_AW{1'b0}}, 1'b1});
-  wire ring_window = |sc_ring_push;
-  wire ring_push = ring_window && !(ring_empty && ring_pop);
-  wire ring_pop_mem = ring_pop && !ring_empty;
-  wire [LINK_W-1:0] ring_in = {ring_carry_par, ring_sum_par, ring_carry, ring_sum};
-  wire [RING_AW:0] ring_count_next = ring_count_reg + {{RING_AW{1'b0}}, ring_push} -
-      {{RING_AW{1'b0}}, ring_pop_mem};
-  wire [RING_AW-1:0] ring_rd_next = (ring_rd_reg == RING_LAST) ? {RING_AW{1'b0}} :
-      ring_rd_reg + 1'b1;
-  wire ring_empty_next = flush || (ring_count_next == {(RING_AW + 1) {1'b0}});
-  wire head_zero_next = sc_act_ahead[1] ? sc_zero_ahead[1] : sc_zero_ahead[0];
-  wire head_data_next = (|sc_act_ahead) && !head_zero_next;
-
-  wire [LINK_W-1:0] ring_out = ring_empty_reg ? ring_in : ring_head_reg;
-  wire ring_gap_err = ring_window && !ring_valid;
-  wire ring_under_err = ring_pop && ring_empty && !ring_window;
-  wire ring_over_err = ring_push && !ring_pop_mem && (ring_count_reg == RING_DEPTH[RING_AW:0]);
-  wire ring_copy_err = (ring_empty_reg ^ ring_empty) || (head_act_reg != sc_head_act) ||
-      (head_first_reg != sc_head_first) || (head_zero_reg != sc_head_zero) ||
-      (head_through_reg ^ (head_data && ring_empty_reg)) ||
-      (head_stored_reg ^ (head_data && !ring_empty_reg));
-  wire ring_par_err = ring_pop_mem &&
-      (((^ring_out[WW-1:0]) ^ ring_out[2*WW+1]) || ((^ring_out[2*WW:WW]) ^ ring_out[2*WW+2]));
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      ring_wr_reg    <= {RING_AW{1'b0}};
-      ring_rd_reg    <= {RING_AW{1'b0}};
-      ring_count_reg <= {(RING_AW + 1) {1'b0}};
-    end else begin
-      if (ring_push)
-        ring_wr_reg <= (ring_wr_reg == RING_LAST) ? {RING_AW{1'b0}} : ring_wr_reg + 1'b1;
-      if (ring_pop_mem) ring_rd_reg <= ring_rd_next;
-      ring_count_reg <= ring_count_next;
-    end
-    if (ring_push) ring_mem[ring_wr_reg] <= ring_in;
-
-    // Oldest word: the incoming word when it becomes the oldest, else the next stored one
-    if (ring_push && (ring_empty || (ring_one && ring_pop_mem))) ring_head_reg <= ring_in;
-    else if (ring_pop_mem) ring_head_reg <= ring_mem[ring_rd_next];
-  end
-
-  // Head control, a cycle ahead. A flush empties the buffer but the schedules decide the head.
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ring_empty_reg   <= 1'b1;
-      head_act_reg     <= 2'b00;
-      head_first_reg   <= 2'b00;
-      head_zero_reg    <= 2'b00;
-      head_through_reg <= 1'b0;
-      head_stored_reg  <= 1'b0;
-    end else begin
-      ring_empty_reg   <= ring_empty_next;
-      head_act_reg     <= sc_act_ahead;
-      head_first_reg   <= sc_first_ahead;
-      head_zero_reg    <= sc_zero_ahead;
-      head_through_reg <= head_data_next && ring_empty_next;
-      head_stored_reg  <= head_data_next && !ring_empty_next;
-    end
-  end
-
-  wire [WW-1:0] head_sum = (ring_in[WW-1:0] & {WW{head_through_reg}}) |
-      (ring_head_reg[WW-1:0] & {WW{head_stored_reg}});
-  wire [WW:0] head_carry = (ring_in[2*WW:WW] & {(WW + 1) {head_through_reg}}) |
-      (ring_head_reg[2*WW:WW] & {(WW + 1) {head_stored_reg}});
-  wire head_sum_par = (ring_in[2*WW+1] && head_through_reg) ||
-      (ring_head_reg[2*WW+1] && head_stored_reg);
-  wire head_carry_par = (ring_in[2*WW+2] && head_through_reg) ||
-      (ring_head_reg[2*WW+2] && head_stored_reg);
-
   // Slots: the input of slot k is the output of slot k-1, and of the ring head for slot 0
   wire [NUM_PE:0] link_valid;
   wire [NUM_PE:0] link_first;
@@ -489,18 +349,68 @@ module lkb_mmarray #(
   wire [NUM_PE-1:0] by_err_op;
   wire [NUM_PE-1:0] by_err_op_chain;
 
-  assign link_valid[0] = head_act;
-  assign link_first[0] = head_first;
-  assign link_sum[WW-1:0] = head_sum;
-  assign link_carry[WW:0] = head_carry;
-  assign link_sum_par[0] = head_sum_par;
-  assign link_carry_par[0] = head_carry_par;
-  assign op_valid[0] = feed_valid_reg;
-  assign op_b[WW-1:0] = feed_b_reg;
-  assign op_b_par[0] = feed_b_par_reg;
-  assign op_nt[WW-1:0] = feed_nt_reg;
-  assign op_nt_par[0] = feed_nt_par_reg;
-  assign op_chain[0] = feed_chain_reg;
+  // Feed, fix bus and ring buffer
+  wire feed_par_err;
+  wire fix_par_err;
+  wire ring_par_err;
+  wire ring_err;
+  wire [WW-1:0] fix_word;
+  wire fix_par;
+  wire fix_chain;
+  wire fix_live;
+  // Watched by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RING_AW:0] ring_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lkb_mmring #(
+      .RING_DEPTH(RING_DEPTH)
+  ) u_ring (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flush),
+      .feed_load       (sc_feed_load),
+      .feed_b          (sc_feed_b),
+      .feed_b_par      (sc_feed_b_par),
+      .feed_nt         (sc_feed_nt),
+      .feed_nt_par     (sc_feed_nt_par),
+      .fix_on          (sc_fix_on),
+      .fix_word_in     (sc_fix_word),
+      .fix_par_in      (sc_fix_par),
+      .ring_push_window(sc_ring_push),
+      .head_act_now    (sc_head_act),
+      .head_first_now  (sc_head_first),
+      .head_zero_now   (sc_head_zero),
+      .act_ahead       (sc_act_ahead),
+      .first_ahead     (sc_first_ahead),
+      .zero_ahead      (sc_zero_ahead),
+      .s_link_valid    (link_valid[NUM_PE]),
+      .s_link_sum      (link_sum[NUM_PE*WW+:WW]),
+      .s_link_carry    (link_carry[NUM_PE*(WW+1)+:WW+1]),
+      .s_link_sum_par  (link_sum_par[NUM_PE]),
+      .s_link_carry_par(link_carry_par[NUM_PE]),
+      .m_link_valid    (link_valid[0]),
+      .m_link_first    (link_first[0]),
+      .m_link_sum      (link_sum[WW-1:0]),
+      .m_link_carry    (link_carry[WW:0]),
+      .m_link_sum_par  (link_sum_par[0]),
+      .m_link_carry_par(link_carry_par[0]),
+      .m_op_valid      (op_valid[0]),
+      .m_op_b          (op_b[WW-1:0]),
+      .m_op_b_par      (op_b_par[0]),
+      .m_op_nt         (op_nt[WW-1:0]),
+      .m_op_nt_par     (op_nt_par[0]),
+      .m_op_chain      (op_chain[0]),
+      .fix_word        (fix_word),
+      .fix_par         (fix_par),
+      .fix_chain       (fix_chain),
+      .fix_live        (fix_live),
+      .feed_par_err    (feed_par_err),
+      .fix_par_err     (fix_par_err),
+      .ring_par_err    (ring_par_err),
+      .ring_ctl_err    (ring_err),
+      .ring_count      (ring_count)
+  );
 
   genvar k;
   generate
@@ -558,8 +468,8 @@ module lkb_mmarray #(
           .s_op_nt         (op_nt[k*WW+:WW]),
           .s_op_nt_par     (op_nt_par[k]),
           .s_op_chain      (op_chain[k]),
-          .fix_word        (fix_word_reg),
-          .fix_par         (fix_par_reg),
+          .fix_word        (fix_word),
+          .fix_par         (fix_par),
           .m_link_valid    (pe_link_valid),
           .m_link_first    (pe_link_first),
           .m_link_sum      (pe_link_sum),
@@ -642,12 +552,7 @@ module lkb_mmarray #(
     end
   endgenerate
 
-  // Slot NUM_PE-1 feeds the ring buffer; its operand words and first flag are not used
-  assign ring_valid = link_valid[NUM_PE];
-  assign ring_sum = link_sum[NUM_PE*WW+:WW];
-  assign ring_carry = link_carry[NUM_PE*(WW+1)+:WW+1];
-  assign ring_sum_par = link_sum_par[NUM_PE];
-  assign ring_carry_par = link_carry_par[NUM_PE];
+  // The operand words and first flag leaving slot NUM_PE-1 are not used
   /* verilator lint_off UNUSEDSIGNAL */
   wire tail_first = link_first[NUM_PE];
   wire tail_op_valid = op_valid[NUM_PE];
@@ -658,270 +563,95 @@ module lkb_mmarray #(
   wire tail_op_chain = op_chain[NUM_PE];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Result and quotient streams, from the one PE that emits in a cycle
-  reg [CSW-1:0] emit_or;
-  reg [1:0] emit_par_or;
-  reg [WW-1:0] q_or;
-  reg [WW-1:0] qf_or;
-  reg [1:0] emit_hits;
-  always @(*) begin
-    emit_or     = {CSW{1'b0}};
-    emit_par_or = 2'b00;
-    q_or        = {WW{1'b0}};
-    qf_or       = {WW{1'b0}};
-    emit_hits   = 2'd0;
-    for (c = 0; c < NUM_PE; c = c + 1) begin
-      if (pe_emit_valid[c]) begin
-        emit_or     = emit_or | pe_emit_word[c*CSW+:CSW];
-        emit_par_or = emit_par_or | pe_emit_par[c*2+:2];
-        emit_hits   = (emit_hits == 2'd0) ? 2'd1 : 2'd2;
-      end
-      if (pe_q_valid[c]) q_or = q_or | pe_q_data[c*WW+:WW];
-      if (pe_qf_valid[c]) qf_or = qf_or | pe_qf_data[c*WW+:WW];
-    end
-  end
+  // Result and quotient streams
+  wire res_par_err;
+  wire multi_emit_err;
 
-  wire emit_any = |pe_emit_valid;
-  wire emit_chain = |(pe_emit_valid & slot_chain_reg);
-  wire q_any = |pe_q_valid;
-  wire q_chain_now = |(pe_q_valid & slot_chain_reg);
-  wire qf_any = |pe_qf_valid;
-  wire qf_chain_now = |(pe_qf_valid & slot_chain_reg);
-  assign emit_mine = {
-    emit_any && emit_chain && sched_running[1], emit_any && !emit_chain && sched_running[0]
-  };
-  assign chain_quiet = {~|(pe_busy & slot_chain_reg), ~|(pe_busy & ~slot_chain_reg)};
+  lkb_mmstream #(
+      .NUM_PE(NUM_PE)
+  ) u_stream (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .pe_emit_valid (pe_emit_valid),
+      .pe_emit_word  (pe_emit_word),
+      .pe_emit_par   (pe_emit_par),
+      .pe_q_valid    (pe_q_valid),
+      .pe_q_data     (pe_q_data),
+      .pe_qf_valid   (pe_qf_valid),
+      .pe_qf_data    (pe_qf_data),
+      .pe_busy       (pe_busy),
+      .slot_chain    (slot_chain_reg),
+      .sched_running (sched_running),
+      .emit_first    (sc_emit_first),
+      .emit_last     (sc_emit_last),
+      .emit_mine     (emit_mine),
+      .chain_quiet   (chain_quiet),
+      .res_valid     (res_valid),
+      .res_word      (res_word),
+      .res_chain     (res_chain),
+      .res_first     (res_first),
+      .res_last      (res_last),
+      .q_valid       (q_valid),
+      .q_data        (q_data),
+      .q_chain       (q_chain),
+      .qf_valid      (qf_valid),
+      .qf_data       (qf_data),
+      .qf_chain      (qf_chain),
+      .res_par_err   (res_par_err),
+      .multi_emit_err(multi_emit_err)
+  );
 
-  reg res_valid_reg;
-  reg res_chain_reg;
-  reg [CSW-1:0] res_word_reg;
-  reg [1:0] res_par_reg;
-  reg res_first_reg;
-  reg res_last_reg;
-  reg q_valid_reg;
-  reg q_chain_reg;
-  reg [WW-1:0] q_data_reg;
-  reg qf_valid_reg;
-  reg qf_chain_reg;
-  reg [WW-1:0] qf_data_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      res_valid_reg <= 1'b0;
-      res_chain_reg <= 1'b0;
-      res_first_reg <= 1'b0;
-      res_last_reg  <= 1'b0;
-      q_valid_reg   <= 1'b0;
-      q_chain_reg   <= 1'b0;
-      qf_valid_reg  <= 1'b0;
-      qf_chain_reg  <= 1'b0;
-    end else begin
-      res_valid_reg <= |emit_mine;
-      res_chain_reg <= emit_chain;
-      res_first_reg <= |sc_emit_first;
-      res_last_reg  <= |sc_emit_last;
-      q_valid_reg   <= q_any && run_any;
-      q_chain_reg   <= q_chain_now;
-      qf_valid_reg  <= qf_any && run_any;
-      qf_chain_reg  <= qf_chain_now;
-    end
-    res_word_reg <= emit_or;
-    res_par_reg  <= emit_par_or;
-    q_data_reg   <= q_or;
-    qf_data_reg  <= qf_or;
-  end
-
-  wire res_par_err = res_valid_reg &&
-      (((^res_word_reg[WW-1:0]) ^ res_par_reg[0]) || ((^res_word_reg[CSW-1:WW]) ^ res_par_reg[1]));
+  // Alarm gather. The shared control checks steer what both chains share.
   wire both_fire_err = (&sc_fire) || (&sc_fix_on) || (&sc_head_act);
-  wire multi_emit_err = run_any && (emit_hits == 2'd2);
-  wire ring_ctl_err = run_any && (ring_gap_err || ring_under_err || ring_over_err || ring_copy_err);
-  wire array_shared_err = multi_emit_err || ring_ctl_err || both_fire_err || issue_err_reg;
-  wire array_ctl_err = array_shared_err || res_par_err;
+  wire shared_ctl_err = multi_emit_err || (run_any && ring_err) || both_fire_err || issue_err_reg;
 
-  // Fix bus check where the bus is driven, two cycles later when the PEs report the same word
-  // from their own input registers. A PE error without it is that PE's own register fault.
-  reg fix_bus_d1_reg;
-  reg fix_bus_d2_reg;
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      fix_bus_d1_reg <= 1'b0;
-      fix_bus_d2_reg <= 1'b0;
-    end else begin
-      fix_bus_d1_reg <= fix_par_err;
-      fix_bus_d2_reg <= fix_bus_d1_reg;
-    end
-  end
-  wire [NUM_PE-1:0] pe_fix_bus = pe_err_fix & {NUM_PE{fix_bus_d2_reg}};
-  wire [NUM_PE-1:0] pe_fix_own = pe_err_fix & ~{NUM_PE{fix_bus_d2_reg}};
-
-  // Alarm selection: the lowest PE with an error, then the sources that name no PE
-  reg pe_hit;
-  reg [`LKB_PE_W-1:0] pe_sel;
-  reg [`LKB_ASRC_W-1:0] pe_src;
-  reg pe_chain;
-  reg [`LKB_WIDX_W-1:0] pe_word;
-  reg [`LKB_ITER_W-1:0] pe_iter;
-  always @(*) begin
-    pe_hit   = 1'b0;
-    pe_sel   = {`LKB_PE_W{1'b0}};
-    pe_src   = `LKB_ASRC_NONE;
-    pe_chain = 1'b0;
-    pe_word  = {`LKB_WIDX_W{1'b0}};
-    pe_iter  = {`LKB_ITER_W{1'b0}};
-    for (c = NUM_PE - 1; c >= 0; c = c - 1) begin
-      if (pe_err_csa[c] || pe_err_reg[c] || pe_err_qadd[c] || pe_err_pass[c] || pe_fix_own[c]) begin
-        pe_hit = 1'b1;
-        pe_sel = c[`LKB_PE_W-1:0];
-        pe_chain = (pe_err_op[c] && !pe_err_csa[c]) ? pe_err_op_chain[c] : slot_chain_reg[c];
-        pe_word = pe_err_word[c*`LKB_WIDX_W+:`LKB_WIDX_W];
-        pe_iter = pe_err_iter[c*`LKB_ITER_W+:`LKB_ITER_W];
-        pe_src   = pe_err_csa[c] ? `LKB_ASRC_PE_CSA :
-                   (pe_err_reg[c] || pe_fix_own[c]) ? `LKB_ASRC_PE_REG :
-                   pe_err_qadd[c] ? `LKB_ASRC_PE_QADD : `LKB_ASRC_PE_PASS;
-      end
-    end
-  end
-
-  wire bypass_link_err = |by_err_link;
-  wire bypass_op_err = |by_err_op;
-  wire bypass_link_chain = |(by_err_link & slot_chain_reg);
-  wire bypass_op_chain = |(by_err_op & by_err_op_chain);
-  wire pe_fix_err = |pe_fix_bus;
-  wire pe_fix_chain = |(pe_fix_bus & slot_chain_reg);
-  wire pe_ctl_err = |pe_err_ctl;
-  wire pe_ctl_chain = |(pe_err_ctl & slot_chain_reg);
-
-  reg [`LKB_ASRC_W-1:0] src_sel;
-  reg src_chain;
-  always @(*) begin
-    src_sel   = `LKB_ASRC_NONE;
-    src_chain = 1'b0;
-    if (pe_hit) begin
-      src_sel   = pe_src;
-      src_chain = pe_chain;
-    end else if (ring_par_err || bypass_link_err) begin
-      src_sel   = `LKB_ASRC_RING;
-      src_chain = ring_par_err ? sc_head_act[1] : bypass_link_chain;
-    end else if (feed_par_err || (|sc_feed_err) || bypass_op_err) begin
-      src_sel = `LKB_ASRC_FEED;
-      src_chain = feed_par_err ? feed_chain_reg : ((|sc_feed_err) ? sc_feed_err[1] : bypass_op_chain);
-    end else if (fix_par_err || pe_fix_err) begin
-      src_sel   = `LKB_ASRC_FIXBUS;
-      src_chain = fix_par_err ? fix_chain_reg : pe_fix_chain;
-    end else if ((|sc_ctl_err) || pe_ctl_err || array_ctl_err) begin
-      src_sel = `LKB_ASRC_ARR_CTL;
-      src_chain = (|sc_ctl_err) ? sc_ctl_err[1] : pe_ctl_err ? pe_ctl_chain :
-          (res_par_err && !array_shared_err) ? res_chain_reg : issue_chain;
-    end
-  end
-
-  // An alarm belongs to one chain only when every error of the cycle checks data of that chain's
-  // operation: PE errors from PEs that ran a pass of the chain in the two cycles the errors report
-  // on, a ring buffer word popped for the chain's round, a feed or A word loaded by its schedule,
-  // a fix-bus word of its fix pass, a result word it emitted and an operand word that carries its
-  // chain bit down the ring. A PE between passes holds other registers under the chain of its last
-  // pass, and a retired slot's link lane has no chain, so their other errors belong to a chain
-  // only while no other schedule has run in the cycles they report on. The other control checks
-  // steer what both chains share, so any of them flushes both.
-  reg [NUM_PE-1:0] busy_d1_reg;
-  reg [NUM_PE-1:0] busy_d2_reg;
-  reg [NUM_PE-1:0] chain_d1_reg;
-  reg fix_live_reg;
-  reg [1:0] run_d1_reg;
-  reg [1:0] run_d2_reg;
-  wire [1:0] run_recent = sched_running | run_d1_reg | run_d2_reg;
-  wire lone_run = run_recent[0] != run_recent[1];
-  wire lone_chain = run_recent[1];
-  wire [NUM_PE-1:0] pe_err_any = pe_err_csa | (pe_err_reg & ~pe_err_op) | pe_err_qadd | pe_err_pass;
-  wire [NUM_PE-1:0] pe_err_loose = pe_err_any &
-      ~(busy_d1_reg & busy_d2_reg & ~(chain_d1_reg ^ slot_chain_reg));
-  wire fix_live_err = fix_par_err && fix_live_reg;
-  wire [NUM_PE-1:0] pe_owned_err = pe_err_any | pe_err_fix;
-
-  wire [NUM_PE-1:0] op_err_of1 = (pe_err_op & pe_err_op_chain) | (by_err_op & by_err_op_chain);
-  wire [NUM_PE-1:0] op_err_of0 = (pe_err_op & ~pe_err_op_chain) | (by_err_op & ~by_err_op_chain);
-
-  wire forward_err = (|pe_err_loose) || bypass_link_err;
-  wire tied_err1 = (|(pe_owned_err & slot_chain_reg)) || (|op_err_of1) ||
-      (ring_par_err && sc_head_act[1]) ||
-      (feed_par_err && feed_chain_reg) || sc_feed_err[1] || (fix_live_err && fix_chain_reg) ||
-      (res_par_err && res_chain_reg) || (forward_err && lone_run && lone_chain);
-  wire tied_err0 = (|(pe_owned_err & ~slot_chain_reg)) || (|op_err_of0) ||
-      (ring_par_err && !sc_head_act[1]) ||
-      (feed_par_err && !feed_chain_reg) || sc_feed_err[0] || (fix_live_err && !fix_chain_reg) ||
-      (res_par_err && !res_chain_reg) || (forward_err && lone_run && !lone_chain);
-  wire shared_err = (forward_err && !lone_run) || (fix_par_err && !fix_live_reg) ||
-      (|sc_ctl_err) || pe_ctl_err || array_shared_err;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      busy_d1_reg  <= {NUM_PE{1'b0}};
-      busy_d2_reg  <= {NUM_PE{1'b0}};
-      chain_d1_reg <= {NUM_PE{1'b0}};
-      run_d1_reg   <= 2'b00;
-      run_d2_reg   <= 2'b00;
-    end else begin
-      busy_d1_reg  <= pe_busy;
-      busy_d2_reg  <= busy_d1_reg;
-      chain_d1_reg <= slot_chain_reg;
-      run_d1_reg   <= sched_running;
-      run_d2_reg   <= run_d1_reg;
-    end
-  end
-
-  // Beside fix_word_reg: a fix word was loaded for a fix pass
-  always @(posedge clk) begin
-    if (!rst_n || flush) fix_live_reg <= 1'b0;
-    else fix_live_reg <= |sc_fix_on;
-  end
-
-  // A tied alarm names the chain it is tied to, which for a forwarded word is not the stale chain
-  // of the slot
-  wire alarm_one_next = (tied_err0 != tied_err1) && !shared_err;
-  wire alarm_chain = alarm_one_next ? tied_err1 : src_chain;
-
-  reg alarm_valid_reg;
-  reg [`LKB_ALARM_W-1:0] alarm_reg;
-  reg alarm_one_reg;
-  always @(posedge clk) begin
-    if (!rst_n || flush) begin
-      alarm_valid_reg <= 1'b0;
-      alarm_reg       <= {`LKB_ALARM_W{1'b0}};
-      alarm_one_reg   <= 1'b0;
-    end else begin
-      alarm_one_reg <= alarm_one_next;
-      alarm_valid_reg <= busy_any && (src_sel != `LKB_ASRC_NONE);
-      alarm_reg <= {
-        src_sel,
-        alarm_chain,
-        pe_hit ? pe_sel : {`LKB_PE_W{1'b0}},
-        pe_hit ? pe_word : {`LKB_WIDX_W{1'b0}},
-        pe_hit ? pe_iter : {`LKB_ITER_W{1'b0}},
-        {(16 - `LKB_SLOT_W) {1'b0}},
-        alarm_chain ? sc_dst_slot[`LKB_SLOT_W+:`LKB_SLOT_W] : sc_dst_slot[0+:`LKB_SLOT_W]
-      };
-    end
-  end
+  lkb_mmalarm #(
+      .NUM_PE(NUM_PE)
+  ) u_alarm (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .sched_running  (sched_running),
+      .busy_any       (busy_any),
+      .ring_chain     (sc_head_act[1]),
+      .dst_slot       (sc_dst_slot),
+      .issue_chain    (issue_chain),
+      .slot_chain     (slot_chain_reg),
+      .pe_busy        (pe_busy),
+      .pe_err_csa     (pe_err_csa),
+      .pe_err_reg     (pe_err_reg),
+      .pe_err_qadd    (pe_err_qadd),
+      .pe_err_pass    (pe_err_pass),
+      .pe_err_ctl     (pe_err_ctl),
+      .pe_err_fix     (pe_err_fix),
+      .pe_err_op      (pe_err_op),
+      .pe_err_op_chain(pe_err_op_chain),
+      .pe_err_word    (pe_err_word),
+      .pe_err_iter    (pe_err_iter),
+      .by_err_link    (by_err_link),
+      .by_err_op      (by_err_op),
+      .by_err_op_chain(by_err_op_chain),
+      .feed_par_err   (feed_par_err),
+      .feed_chain     (op_chain[0]),
+      .fix_par_err    (fix_par_err),
+      .fix_chain      (fix_chain),
+      .fix_live       (fix_live),
+      .ring_par_err   (ring_par_err),
+      .sched_feed_err (sc_feed_err),
+      .sched_ctl_err  (sc_ctl_err),
+      .res_par_err    (res_par_err),
+      .res_chain      (res_chain),
+      .shared_ctl_err (shared_ctl_err),
+      .alarm_valid    (alarm_valid),
+      .alarm          (alarm),
+      .alarm_one      (alarm_one)
+  );
 
   // The array takes an operation while a schedule is free; lkb_seq sends only the other chain
   // while one operation is in flight
   wire all_quiet = ~|pe_busy;
   assign ready = mask_settled && (drain_reg == 4'd0) && !issue_err_reg && (|sched_idle);
-  assign idle = both_idle && all_quiet && mask_settled && (drain_reg == 4'd0);
-  assign res_valid = res_valid_reg;
-  assign res_word = res_word_reg;
-  assign res_chain = res_chain_reg;
-  assign res_first = res_first_reg;
-  assign res_last = res_last_reg;
-  assign q_valid = q_valid_reg;
-  assign q_data = q_data_reg;
-  assign q_chain = q_chain_reg;
-  assign qf_valid = qf_valid_reg;
-  assign qf_data = qf_data_reg;
-  assign qf_chain = qf_chain_reg;
-  assign alarm_valid = alarm_valid_reg;
-  assign alarm = alarm_reg;
-  assign alarm_one = alarm_one_reg;
+  assign idle  = both_idle && all_quiet && mask_settled && (drain_reg == 4'd0);
 
 endmodule

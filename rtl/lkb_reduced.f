@@ -16,6 +16,7 @@ rtl/lkb_fadd_out.v
 rtl/lkb_fadd_read.v
 rtl/lkb_fifo.v
 rtl/lkb_fmgr.v
+rtl/lkb_mmalarm.v
 rtl/lkb_mmarray.v
 rtl/lkb_mmbypass.v
 rtl/lkb_mmcsa.v
@@ -26,7 +27,9 @@ rtl/lkb_mmpe_ctl.v
 rtl/lkb_mmpe_ctl_dup.v
 rtl/lkb_mmpe_res.v
 rtl/lkb_mmqadd.v
+rtl/lkb_mmring.v
 rtl/lkb_mmsched.v
+rtl/lkb_mmstream.v
 rtl/lkb_opmem.v
 rtl/lkb_ram_2048x39.v
 rtl/lkb_regs.v

@@ -121,9 +121,9 @@ module lkb_fault_inject (
       FI_SEQ_EXP_INDEX:
       return lkb_tb_top.dut.u_seq.u_step.u_exp.busy &&
           lkb_tb_top.dut.u_seq.u_step.u_exp.issued_reg == 3'd0;
-      FI_FEED_B: return lkb_tb_top.dut.u_mmarray.feed_valid_reg;
-      FI_RES_WORD: return lkb_tb_top.dut.u_mmarray.res_valid_reg;
-      FI_RING_WORD: return lkb_tb_top.dut.u_mmarray.ring_count_reg != 0;
+      FI_FEED_B: return lkb_tb_top.dut.u_mmarray.u_ring.feed_valid_reg;
+      FI_RES_WORD: return lkb_tb_top.dut.u_mmarray.u_stream.res_valid_reg;
+      FI_RING_WORD: return lkb_tb_top.dut.u_mmarray.u_ring.ring_count_reg != 0;
       FI_STREAM_ROW: return lkb_tb_top.dut.u_resid.g_stream[`LKB_RD_ARR_B].u_stream.s1_valid;
       FI_MD_READ: begin
         if (target.pe == 0)
@@ -173,7 +173,7 @@ module lkb_fault_inject (
           default: return lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.op1_b_reg[b];
         endcase
       end
-      FI_FIX_WORD: return lkb_tb_top.dut.u_mmarray.fix_word_reg[b];
+      FI_FIX_WORD: return lkb_tb_top.dut.u_mmarray.u_ring.fix_word_reg[b];
       FI_ARR_ITER: return lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iter_reg[b];
       FI_FADD_CARRY: return lkb_tb_top.dut.u_fadd.u_core_main.u_lane_main.carry_reg;
       FI_FADD_A_ROW: return lkb_tb_top.dut.u_fadd.u_core_main.u_read.a_row_reg[b];
@@ -227,9 +227,9 @@ module lkb_fault_inject (
       end
       FI_BANK_WE: return writing_bank() >= 0 && bank_write(writing_bank()) [b];
       FI_BANK_ROW: return writing_bank() >= 0 && bank_row(writing_bank()) [b];
-      FI_FEED_B: return lkb_tb_top.dut.u_mmarray.feed_b_reg[b];
-      FI_RES_WORD: return lkb_tb_top.dut.u_mmarray.res_word_reg[b];
-      FI_RING_WORD: return lkb_tb_top.dut.u_mmarray.ring_head_reg[b];
+      FI_FEED_B: return lkb_tb_top.dut.u_mmarray.u_ring.feed_b_reg[b];
+      FI_RES_WORD: return lkb_tb_top.dut.u_mmarray.u_stream.res_word_reg[b];
+      FI_RING_WORD: return lkb_tb_top.dut.u_mmarray.u_ring.ring_head_reg[b];
       FI_STREAM_ROW:
       return lkb_tb_top.dut.u_resid.g_stream[`LKB_RD_ARR_B].u_stream.s1_word0[b];
       FI_MD_READ: begin
@@ -271,7 +271,7 @@ module lkb_fault_inject (
           default: lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.op1_b_reg[b] <= value;
         endcase
       end
-      FI_FIX_WORD: lkb_tb_top.dut.u_mmarray.fix_word_reg[b] <= value;
+      FI_FIX_WORD: lkb_tb_top.dut.u_mmarray.u_ring.fix_word_reg[b] <= value;
       FI_ARR_ITER: begin
         lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.iter_reg[b] <= value;
       end
@@ -326,9 +326,9 @@ module lkb_fault_inject (
           default: lkb_tb_top.dut.u_mmarray.g_pe[3].u_pe.fix_prev_reg[b] <= value;
         endcase
       end
-      FI_FEED_B: lkb_tb_top.dut.u_mmarray.feed_b_reg[b] <= value;
-      FI_RES_WORD: lkb_tb_top.dut.u_mmarray.res_word_reg[b] <= value;
-      FI_RING_WORD: lkb_tb_top.dut.u_mmarray.ring_head_reg[b] <= value;
+      FI_FEED_B: lkb_tb_top.dut.u_mmarray.u_ring.feed_b_reg[b] <= value;
+      FI_RES_WORD: lkb_tb_top.dut.u_mmarray.u_stream.res_word_reg[b] <= value;
+      FI_RING_WORD: lkb_tb_top.dut.u_mmarray.u_ring.ring_head_reg[b] <= value;
       FI_STREAM_ROW: lkb_tb_top.dut.u_resid.g_stream[`LKB_RD_ARR_B].u_stream.s1_word0[b] <= value;
       FI_MD_READ: begin
         if (target.pe == 0) begin

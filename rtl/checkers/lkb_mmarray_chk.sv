@@ -50,6 +50,7 @@ module lkb_mmarray_chk #(
     input wire [                  NUM_PE:0] op_valid,
     input wire [(NUM_PE+1)*`LKB_WORD_W-1:0] op_b,
     input wire [                  NUM_PE:0] op_b_par,
+    input wire [                  NUM_PE:0] lane_chain,
     input wire [                NUM_PE-1:0] by_err_link,
     input wire [                NUM_PE-1:0] by_err_op
 );
@@ -112,6 +113,8 @@ module lkb_mmarray_chk #(
       reg [`LKB_WORD_W+1:0] op_d1_reg;
       reg [`LKB_WORD_W+1:0] op_d2_reg;
       reg [1:0] held_reg;
+      reg [1:0] chain_d_reg;
+      always @(posedge clk) chain_d_reg <= {chain_d_reg[0], lane_chain[s]};
       always @(posedge clk) begin
         in_d1_reg <= {link_valid[s], link_sum_par[s], in_sum};
         in_d2_reg <= in_d1_reg;
@@ -125,6 +128,10 @@ module lkb_mmarray_chk #(
           mask[s] && held_reg == 2'd3 |->
               {link_valid[s+1], out_sum} == {in_d2_reg[`LKB_WORD_W+1], in_d2_reg[`LKB_WORD_W-1:0]} &&
               {op_valid[s+1], out_b} == {op_d2_reg[`LKB_WORD_W+1], op_d2_reg[`LKB_WORD_W-1:0]});
+      // Every operand word leaves a slot with the chain bit it came in with, PE or bypass
+      a_op_chain_follows :
+      assert property (@(posedge clk) disable iff (!rst_n || flush)
+          calm_reg == 2'd3 && op_valid[s+1] |-> lane_chain[s+1] == chain_d_reg[1]);
       a_bypass_link_par :
       assert property (@(posedge clk) disable iff (!rst_n || flush) calm_reg == 2'd3 && $past(
           mask[s] && link_valid[s+1] && ((^out_sum) != link_sum_par[s+1])
@@ -301,13 +308,14 @@ bind lkb_mmarray lkb_mmarray_chk #(
     .pe_busy      (pe_busy),
     .slot_chain   (slot_chain_reg),
     .mask         (mask_reg),
-    .ring_count   (ring_count_reg),
+    .ring_count   (ring_count),
     .link_valid   (link_valid),
     .link_sum     (link_sum),
     .link_sum_par (link_sum_par),
     .op_valid     (op_valid),
     .op_b         (op_b),
     .op_b_par     (op_b_par),
+    .lane_chain   (op_chain),
     .by_err_link  (by_err_link),
     .by_err_op    (by_err_op)
 );

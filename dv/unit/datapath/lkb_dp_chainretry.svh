@@ -29,12 +29,12 @@ function automatic bit fault_ready(int kind, bit chain);
   case (kind)
     KIND_PE:
     return `LKB_DP_RETRY_PE.prod_on && u_mmarray.slot_chain_reg[RETRY_PE] == chain &&
-        u_mmarray.pe_busy[RETRY_PE] && u_mmarray.busy_d1_reg[RETRY_PE] &&
-        u_mmarray.busy_d2_reg[RETRY_PE];
-    KIND_RING: return u_mmarray.ring_count_reg != 0 && u_mmarray.sc_ring_push[chain];
-    KIND_FEED: return u_mmarray.feed_valid_reg && u_mmarray.feed_chain_reg == chain;
-    KIND_FIX: return u_mmarray.fix_live_reg && u_mmarray.fix_chain_reg == chain;
-    KIND_RESULT: return u_mmarray.res_valid_reg && u_mmarray.res_chain_reg == chain;
+        u_mmarray.pe_busy[RETRY_PE] && u_mmarray.u_alarm.busy_d1_reg[RETRY_PE] &&
+        u_mmarray.u_alarm.busy_d2_reg[RETRY_PE];
+    KIND_RING: return u_mmarray.u_ring.ring_count_reg != 0 && u_mmarray.sc_ring_push[chain];
+    KIND_FEED: return u_mmarray.u_ring.feed_valid_reg && u_mmarray.u_ring.feed_chain_reg == chain;
+    KIND_FIX: return u_mmarray.u_ring.fix_live_reg && u_mmarray.u_ring.fix_chain_reg == chain;
+    KIND_RESULT: return u_mmarray.u_stream.res_valid_reg && u_mmarray.u_stream.res_chain_reg == chain;
     KIND_TAG: return `LKB_DP_TAG_STREAM.s1_valid && `LKB_DP_TAG_STREAM.s1_chain == chain;
     KIND_ECC:
     return rd_valid[`LKB_RD_ARR_B] && rd_side_out[`LKB_RD_ARR_B*SW+`LKB_SIDE_CHAIN] == chain;
@@ -67,19 +67,19 @@ task automatic fault_inject(int kind, bit chain);
     end
     KIND_RING: begin
       // The next word to be read sits in the head register
-      u_mmarray.ring_head_reg <= u_mmarray.ring_head_reg ^ 1;
+      u_mmarray.u_ring.ring_head_reg <= u_mmarray.u_ring.ring_head_reg ^ 1;
       tick();
     end
     KIND_FEED: begin
-      u_mmarray.feed_b_reg <= u_mmarray.feed_b_reg ^ 32'h100;
+      u_mmarray.u_ring.feed_b_reg <= u_mmarray.u_ring.feed_b_reg ^ 32'h100;
       tick();
     end
     KIND_FIX: begin
-      u_mmarray.fix_word_reg <= u_mmarray.fix_word_reg ^ 32'h4;
+      u_mmarray.u_ring.fix_word_reg <= u_mmarray.u_ring.fix_word_reg ^ 32'h4;
       tick();
     end
     KIND_RESULT: begin
-      u_mmarray.res_word_reg <= u_mmarray.res_word_reg ^ 1;
+      u_mmarray.u_stream.res_word_reg <= u_mmarray.u_stream.res_word_reg ^ 1;
       tick();
     end
     KIND_TAG: begin

@@ -230,14 +230,14 @@ task automatic fault_ring();
     return;
   end
   fault_mm_start(s, op, a, b, r);
-  while (u_mmarray.ring_count_reg == 0) begin
+  while (u_mmarray.u_ring.ring_count_reg == 0) begin
     tick();
     if (++waited > 20_000) begin
       score.check(0, "fault_ring: ring buffer never held a word");
       break;
     end
   end
-  u_mmarray.ring_head_reg <= u_mmarray.ring_head_reg ^ 1;
+  u_mmarray.u_ring.ring_head_reg <= u_mmarray.u_ring.ring_head_reg ^ 1;
   fault_finish(op, a, b, r, `LKB_ASRC_RING, `LKB_ASRC_RING, -1, -1, -1, "fault_ring");
 endtask
 

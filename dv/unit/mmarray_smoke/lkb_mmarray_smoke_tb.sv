@@ -483,9 +483,9 @@ module lkb_mmarray_smoke_tb;
       1: force u_mmarray.g_pe[PE_TWO].u_pe.link_sum_reg[7] = 1'b1;
       2: force u_mmarray.g_pe[0].u_pe.rs_main[3] = 1'b1;
       3: force u_mmarray.g_sched[0].u_sched.res_b_reg = 16'h1234;
-      4: force u_mmarray.feed_b_reg[5] = 1'b1;
-      5: force u_mmarray.fix_word_reg[9] = 1'b1;
-      6: force u_mmarray.ring_out[4] = 1'b1;
+      4: force u_mmarray.u_ring.feed_b_reg[5] = 1'b1;
+      5: force u_mmarray.u_ring.fix_word_reg[9] = 1'b1;
+      6: force u_mmarray.u_ring.ring_out[4] = 1'b1;
       7: force u_mmarray.g_sched[0].u_sched.iter_inv_reg = 8'd77;
       8: force u_mmarray.g_pe[PE_LAST].u_pe.u_acc.acc_carry[9] = 1'b1;
       9: force u_mmarray.g_pe[PE_LAST].u_pe.u_acc.u_acc_tree.g_layer[0].g_fa[0].s[9] = 1'b1;
@@ -493,8 +493,8 @@ module lkb_mmarray_smoke_tb;
       11: fix_count_fault = 1'b1;
       12: force u_mmarray.g_pe[PE_ONE].u_bypass.link2_reg[2*32+1] = 1'b1;
       13: force u_mmarray.g_pe[PE_ONE].u_bypass.op2_reg[32] = 1'b1;
-      14: force u_mmarray.head_stored_reg = 1'b1;
-      15: force u_mmarray.head_act_reg[0] = 1'b0;
+      14: force u_mmarray.u_ring.head_stored_reg = 1'b1;
+      15: force u_mmarray.u_ring.head_act_reg[0] = 1'b0;
       default: ;
     endcase
   endtask
@@ -505,9 +505,9 @@ module lkb_mmarray_smoke_tb;
       1: release u_mmarray.g_pe[PE_TWO].u_pe.link_sum_reg[7];
       2: release u_mmarray.g_pe[0].u_pe.rs_main[3];
       3: release u_mmarray.g_sched[0].u_sched.res_b_reg;
-      4: release u_mmarray.feed_b_reg[5];
-      5: release u_mmarray.fix_word_reg[9];
-      6: release u_mmarray.ring_out[4];
+      4: release u_mmarray.u_ring.feed_b_reg[5];
+      5: release u_mmarray.u_ring.fix_word_reg[9];
+      6: release u_mmarray.u_ring.ring_out[4];
       7: release u_mmarray.g_sched[0].u_sched.iter_inv_reg;
       8: release u_mmarray.g_pe[PE_LAST].u_pe.u_acc.acc_carry[9];
       9: release u_mmarray.g_pe[PE_LAST].u_pe.u_acc.u_acc_tree.g_layer[0].g_fa[0].s[9];
@@ -515,8 +515,8 @@ module lkb_mmarray_smoke_tb;
       11: fix_count_fault = 1'b0;
       12: release u_mmarray.g_pe[PE_ONE].u_bypass.link2_reg[2*32+1];
       13: release u_mmarray.g_pe[PE_ONE].u_bypass.op2_reg[32];
-      14: release u_mmarray.head_stored_reg;
-      15: release u_mmarray.head_act_reg[0];
+      14: release u_mmarray.u_ring.head_stored_reg;
+      15: release u_mmarray.u_ring.head_act_reg[0];
       default: ;
     endcase
   endtask
@@ -607,7 +607,7 @@ module lkb_mmarray_smoke_tb;
       fixbus_alarms   = 0;
       pe_err_fix_seen = '0;
       if (at_pe) fix_bus_fault = 1'b1;
-      else force u_mmarray.fix_word_reg[9] = 1'b1;
+      else force u_mmarray.u_ring.fix_word_reg[9] = 1'b1;
       run_counting_alarms(t);
       check(fixbus_alarms > 0, $sformatf("%s, try %0d: FIXBUS raised", t.name, try_index));
       check(pe_err_fix_seen[fix_pe], $sformatf(
@@ -615,7 +615,7 @@ module lkb_mmarray_smoke_tb;
       check(pe_named_alarms == 0, $sformatf(
             "%s, try %0d: %0d alarms name a PE", t.name, try_index, pe_named_alarms));
       fix_bus_fault = 1'b0;
-      release u_mmarray.fix_word_reg[9];
+      release u_mmarray.u_ring.fix_word_reg[9];
       flush_to_idle(t.name);
       t.keep_operands = 1'b1;
     end

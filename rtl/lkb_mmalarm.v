@@ -1,0 +1,225 @@
+// Alarm gather of the Montgomery array
+//
+// Every check of the PEs, bypasses, feed, fix bus, ring buffer, schedules and result stream
+// reports here. We raise one alarm per cycle: the lowest PE with an error names itself, its word
+// and iteration, and otherwise the first of RING, FEED, FIXBUS and ARR_CTL is the source.
+// alarm_one is set when every error of the cycle checks data of one chain's operation, so that
+// lkb_fmgr retries that chain alone.
+
+`include "lkb_defs.vh"
+
+module lkb_mmalarm #(
+    parameter NUM_PE = `LKB_NUM_PE
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire flush,
+
+    // Schedules and slots
+    input wire [              1:0] sched_running,
+    input wire                     busy_any,
+    input wire                     ring_chain,
+    input wire [2*`LKB_SLOT_W-1:0] dst_slot,
+    input wire                     issue_chain,
+    input wire [       NUM_PE-1:0] slot_chain,
+    input wire [       NUM_PE-1:0] pe_busy,
+
+    // PE checks
+    input wire [            NUM_PE-1:0] pe_err_csa,
+    input wire [            NUM_PE-1:0] pe_err_reg,
+    input wire [            NUM_PE-1:0] pe_err_qadd,
+    input wire [            NUM_PE-1:0] pe_err_pass,
+    input wire [            NUM_PE-1:0] pe_err_ctl,
+    input wire [            NUM_PE-1:0] pe_err_fix,
+    input wire [            NUM_PE-1:0] pe_err_op,
+    input wire [            NUM_PE-1:0] pe_err_op_chain,
+    input wire [NUM_PE*`LKB_WIDX_W-1:0] pe_err_word,
+    input wire [NUM_PE*`LKB_ITER_W-1:0] pe_err_iter,
+
+    // Bypass checks
+    input wire [NUM_PE-1:0] by_err_link,
+    input wire [NUM_PE-1:0] by_err_op,
+    input wire [NUM_PE-1:0] by_err_op_chain,
+
+    // Feed, fix bus, ring buffer, schedules and result stream
+    input wire       feed_par_err,
+    input wire       feed_chain,
+    input wire       fix_par_err,
+    input wire       fix_chain,
+    input wire       fix_live,
+    input wire       ring_par_err,
+    input wire [1:0] sched_feed_err,
+    input wire [1:0] sched_ctl_err,
+    input wire       res_par_err,
+    input wire       res_chain,
+    input wire       shared_ctl_err,
+
+    output wire                    alarm_valid,
+    output wire [`LKB_ALARM_W-1:0] alarm,
+    output wire                    alarm_one
+);
+
+  // Fix bus check where the bus is driven, two cycles later when the PEs report the same word
+  // from their own input registers. A PE error without it is that PE's own register fault.
+  reg fix_bus_d1_reg;
+  reg fix_bus_d2_reg;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fix_bus_d1_reg <= 1'b0;
+      fix_bus_d2_reg <= 1'b0;
+    end else begin
+      fix_bus_d1_reg <= fix_par_err;
+      fix_bus_d2_reg <= fix_bus_d1_reg;
+    end
+  end
+  wire [NUM_PE-1:0] pe_fix_bus = pe_err_fix & {NUM_PE{fix_bus_d2_reg}};
+  wire [NUM_PE-1:0] pe_fix_own = pe_err_fix & ~{NUM_PE{fix_bus_d2_reg}};
+
+  // Source selection: the lowest PE with an error, then the sources that name no PE
+  reg pe_hit;
+  reg [`LKB_PE_W-1:0] pe_sel;
+  reg [`LKB_ASRC_W-1:0] pe_src;
+  reg pe_chain;
+  reg [`LKB_WIDX_W-1:0] pe_word;
+  reg [`LKB_ITER_W-1:0] pe_iter;
+  integer c;
+  always @(*) begin
+    pe_hit   = 1'b0;
+    pe_sel   = {`LKB_PE_W{1'b0}};
+    pe_src   = `LKB_ASRC_NONE;
+    pe_chain = 1'b0;
+    pe_word  = {`LKB_WIDX_W{1'b0}};
+    pe_iter  = {`LKB_ITER_W{1'b0}};
+    for (c = NUM_PE - 1; c >= 0; c = c - 1) begin
+      if (pe_err_csa[c] || pe_err_reg[c] || pe_err_qadd[c] || pe_err_pass[c] || pe_fix_own[c]) begin
+        pe_hit = 1'b1;
+        pe_sel = c[`LKB_PE_W-1:0];
+        pe_chain = (pe_err_op[c] && !pe_err_csa[c]) ? pe_err_op_chain[c] : slot_chain[c];
+        pe_word = pe_err_word[c*`LKB_WIDX_W+:`LKB_WIDX_W];
+        pe_iter = pe_err_iter[c*`LKB_ITER_W+:`LKB_ITER_W];
+        pe_src   = pe_err_csa[c] ? `LKB_ASRC_PE_CSA :
+                   (pe_err_reg[c] || pe_fix_own[c]) ? `LKB_ASRC_PE_REG :
+                   pe_err_qadd[c] ? `LKB_ASRC_PE_QADD : `LKB_ASRC_PE_PASS;
+      end
+    end
+  end
+
+  wire bypass_link_err = |by_err_link;
+  wire bypass_op_err = |by_err_op;
+  wire bypass_link_chain = |(by_err_link & slot_chain);
+  wire bypass_op_chain = |(by_err_op & by_err_op_chain);
+  wire pe_fix_err = |pe_fix_bus;
+  wire pe_fix_chain = |(pe_fix_bus & slot_chain);
+  wire pe_ctl_err = |pe_err_ctl;
+  wire pe_ctl_chain = |(pe_err_ctl & slot_chain);
+
+  reg [`LKB_ASRC_W-1:0] src_sel;
+  reg src_chain;
+  always @(*) begin
+    src_sel   = `LKB_ASRC_NONE;
+    src_chain = 1'b0;
+    if (pe_hit) begin
+      src_sel   = pe_src;
+      src_chain = pe_chain;
+    end else if (ring_par_err || bypass_link_err) begin
+      src_sel   = `LKB_ASRC_RING;
+      src_chain = ring_par_err ? ring_chain : bypass_link_chain;
+    end else if (feed_par_err || (|sched_feed_err) || bypass_op_err) begin
+      src_sel = `LKB_ASRC_FEED;
+      src_chain = feed_par_err ? feed_chain :
+          ((|sched_feed_err) ? sched_feed_err[1] : bypass_op_chain);
+    end else if (fix_par_err || pe_fix_err) begin
+      src_sel   = `LKB_ASRC_FIXBUS;
+      src_chain = fix_par_err ? fix_chain : pe_fix_chain;
+    end else if ((|sched_ctl_err) || pe_ctl_err || shared_ctl_err || res_par_err) begin
+      src_sel = `LKB_ASRC_ARR_CTL;
+      src_chain = (|sched_ctl_err) ? sched_ctl_err[1] : pe_ctl_err ? pe_ctl_chain :
+          (res_par_err && !shared_ctl_err) ? res_chain : issue_chain;
+    end
+  end
+
+  // An alarm belongs to one chain only when every error of the cycle checks data of that chain's
+  // operation: PE errors from PEs that ran a pass of the chain in the two cycles the errors report
+  // on, a ring buffer word popped for the chain's round, a feed or A word loaded by its schedule,
+  // a fix-bus word of its fix pass, a result word it emitted and an operand word that carries its
+  // chain bit down the ring. A PE between passes holds other registers under the chain of its last
+  // pass, and a retired slot's link lane has no chain, so their other errors belong to a chain
+  // only while no other schedule has run in the cycles they report on. The other control checks
+  // steer what both chains share, so any of them flushes both.
+  reg [NUM_PE-1:0] busy_d1_reg;
+  reg [NUM_PE-1:0] busy_d2_reg;
+  reg [NUM_PE-1:0] chain_d1_reg;
+  reg [1:0] run_d1_reg;
+  reg [1:0] run_d2_reg;
+  wire [1:0] run_recent = sched_running | run_d1_reg | run_d2_reg;
+  wire lone_run = run_recent[0] != run_recent[1];
+  wire lone_chain = run_recent[1];
+  wire [NUM_PE-1:0] pe_err_any = pe_err_csa | (pe_err_reg & ~pe_err_op) | pe_err_qadd | pe_err_pass;
+  wire [NUM_PE-1:0] pe_err_loose = pe_err_any &
+      ~(busy_d1_reg & busy_d2_reg & ~(chain_d1_reg ^ slot_chain));
+  wire fix_live_err = fix_par_err && fix_live;
+  wire [NUM_PE-1:0] pe_owned_err = pe_err_any | pe_err_fix;
+  wire [NUM_PE-1:0] op_err_of1 = (pe_err_op & pe_err_op_chain) | (by_err_op & by_err_op_chain);
+  wire [NUM_PE-1:0] op_err_of0 = (pe_err_op & ~pe_err_op_chain) | (by_err_op & ~by_err_op_chain);
+
+  wire forward_err = (|pe_err_loose) || bypass_link_err;
+  wire tied_err1 = (|(pe_owned_err & slot_chain)) || (|op_err_of1) ||
+      (ring_par_err && ring_chain) || (feed_par_err && feed_chain) || sched_feed_err[1] ||
+      (fix_live_err && fix_chain) || (res_par_err && res_chain) ||
+      (forward_err && lone_run && lone_chain);
+  wire tied_err0 = (|(pe_owned_err & ~slot_chain)) || (|op_err_of0) ||
+      (ring_par_err && !ring_chain) || (feed_par_err && !feed_chain) || sched_feed_err[0] ||
+      (fix_live_err && !fix_chain) || (res_par_err && !res_chain) ||
+      (forward_err && lone_run && !lone_chain);
+  wire shared_err = (forward_err && !lone_run) || (fix_par_err && !fix_live) ||
+      (|sched_ctl_err) || pe_ctl_err || shared_ctl_err;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_d1_reg  <= {NUM_PE{1'b0}};
+      busy_d2_reg  <= {NUM_PE{1'b0}};
+      chain_d1_reg <= {NUM_PE{1'b0}};
+      run_d1_reg   <= 2'b00;
+      run_d2_reg   <= 2'b00;
+    end else begin
+      busy_d1_reg  <= pe_busy;
+      busy_d2_reg  <= busy_d1_reg;
+      chain_d1_reg <= slot_chain;
+      run_d1_reg   <= sched_running;
+      run_d2_reg   <= run_d1_reg;
+    end
+  end
+
+  // A tied alarm names the chain it is tied to, which for a forwarded word is not the stale chain
+  // of the slot
+  wire alarm_one_next = (tied_err0 != tied_err1) && !shared_err;
+  wire alarm_chain = alarm_one_next ? tied_err1 : src_chain;
+
+  reg alarm_valid_reg;
+  reg [`LKB_ALARM_W-1:0] alarm_reg;
+  reg alarm_one_reg;
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      alarm_valid_reg <= 1'b0;
+      alarm_reg       <= {`LKB_ALARM_W{1'b0}};
+      alarm_one_reg   <= 1'b0;
+    end else begin
+      alarm_one_reg <= alarm_one_next;
+      alarm_valid_reg <= busy_any && (src_sel != `LKB_ASRC_NONE);
+      alarm_reg <= {
+        src_sel,
+        alarm_chain,
+        pe_hit ? pe_sel : {`LKB_PE_W{1'b0}},
+        pe_hit ? pe_word : {`LKB_WIDX_W{1'b0}},
+        pe_hit ? pe_iter : {`LKB_ITER_W{1'b0}},
+        {(16 - `LKB_SLOT_W) {1'b0}},
+        alarm_chain ? dst_slot[`LKB_SLOT_W+:`LKB_SLOT_W] : dst_slot[0+:`LKB_SLOT_W]
+      };
+    end
+  end
+
+  assign alarm_valid = alarm_valid_reg;
+  assign alarm = alarm_reg;
+  assign alarm_one = alarm_one_reg;
+
+endmodule
