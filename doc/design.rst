@@ -747,7 +747,12 @@ it any more. A tied alarm carries the chain it is tied to, not the slot's
 recorded chain. A bad feed word keeps its wrong parity as it travels on, so
 every PE and bypass further down the ring reports it again, and the chain
 bit beside the word ties each of those reports to the chain whose schedule
-loaded it, whichever schedules run. The ARR_CTL checks watch the schedules, the ring buffer
+loaded it, whichever schedules run. Once a schedule has placed every pass,
+such a report is dropped unless a PE further down the ring is still busy with
+that chain. Nothing else reads the word, and a PE that does read it checks
+it at its own input. Without this, the reports of the last slots would come
+after the operation had ended, and lkb_fmgr would then flush the other chain
+as well. The ARR_CTL checks watch the schedules, the ring buffer
 pointers, the result stream and the issue, which both chains share. A wrong
 count there can place a pass, a read or a result word of the other
 operation, and a shift by whole words does not

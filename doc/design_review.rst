@@ -548,3 +548,69 @@ looked for results that leave the unit before the compare has seen them.
      - Low
      - None: the checks outside the unit cover these nets.
      - By reasoning
+
+Review of the fix-bus attribution, the chain of forwarded words and the array split
+-----------------------------------------------------------------------------------
+
+These changes move where an array alarm is attributed, so the cases below
+were worked through the RTL before they landed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - No.
+     - Case and outcome
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - A1
+     - A stuck bit in one PE's own fix-bus input register (``fix_prev_reg``)
+       failed its parity there and was reported as FIXBUS with no PE, so the
+       PE was never retired and every job that gave it a fix pass aborted.
+       While a bad fix word silenced the rest of that PE's fix pass, its
+       parity errors on operand words of the other multiplication in flight
+       were dropped too.
+     - High
+     - The array keeps its parity check of ``fix_word_reg`` where the bus is
+       driven for two more cycles and compares it with the PE's report of the
+       same word. A PE report without a bus error is PE_REG naming that PE,
+       its word and the iteration of its fix pass, so the PE is retired. A bus
+       error stays FIXBUS with no PE. The operand word checks are no longer
+       silenced, because those words never come from the bus.
+     - ``test-top-fault`` ``fixin_pe`` (PE 2 retired, that job and the next
+       two correct); ``fixbus`` and ``fixbus_perm`` (abort, no PE retired);
+       ``fixpass_pe``. ``mmarray_smoke`` shows that a stuck bit at every PE's
+       fix input now retires the fix PE (known issue).
+   * - A2
+     - A bad feed word of one chain fails the operand parity of every PE and
+       bypass that forwards it down the ring. After the other schedule had
+       started, those errors were not tied to a chain and flushed both
+       multiplications (C16).
+     - Medium
+     - Each operand register of a PE and of a bypass carries a chain bit
+       beside the word, set by the feed register from the schedule that
+       loaded it. A PE reports ``err_op`` with the chain when its only
+       register errors are operand words of one chain, and the array ties the
+       error to that chain whichever schedules run. The tie alone was not
+       enough: in ``chainsrc`` the last slots reported the word after the
+       operation had ended, and lkb_fmgr then flushed the other chain too.
+       Once a schedule has placed every pass, the array drops such a report
+       unless a PE further down the ring is still busy with that chain,
+       because only such a PE can read the word and it checks the word
+       itself. An operand word error together with another register error of
+       the same PE, or bad words of both chains in one PE and cycle, still
+       flushes both.
+     - ``test-datapath-full`` ``chainsrc`` (feed, still listed as a known
+       failure until its run on the current RTL has finished);
+       ``test-top-fault`` ``chain_sources``
+   * - A3
+     - lkb_mmarray held about 820 lines of logic, past the split point.
+     - Low
+     - The feed, fix bus and ring buffer moved to ``lkb_mmring``, the result
+       streams to ``lkb_mmstream`` and the alarm gather to ``lkb_mmalarm``,
+       connected by name. The PEs, bypasses and schedules keep their paths.
+       ``lkb_mmring`` is kept in synthesis, because its head flops copy flops
+       of the schedules.
+     - ``make lint``; ``test-datapath-reduced`` and ``-full``;
+       ``test-top-fault`` and ``test-top-retry``

@@ -438,22 +438,35 @@ not built yet, or a weakness found by a probe or by reasoning.
 - When PE errors of both chains arrive in one cycle, the error log records
   only the error that wins the selection (``retry_two_chains``), although the
   retry itself covers both.
-- ``test-datapath-full`` ``chainsrc`` fails. A bad feed word of one chain
-  also fails the operand parity of the PEs that forward it down the ring
-  after the other schedule has started, and those errors are not tied to one
-  chain (review cases C6 and C16), so 5 of 20 feed fault points per chain
-  order at s = 32 and 8 of 52 at s = 64 still flush both chains, and
-  ``chainsrc`` does not measure the cost of those points.
+- ``test-datapath-full`` ``chainsrc`` fails, and stays listed until it has
+  run to the end on the current RTL. With the chain bit on forwarded operand
+  words alone (review case A2), 5 of 20 feed fault points per chain order at
+  s = 32 and 6 of 52 at s = 64 still flushed both chains, because the last
+  slots reported the bad word after its operation had ended. Reports that no
+  pass can read are now dropped, and with that change every other
+  ``test-datapath-full`` test, ``test-top-fault`` ``chain_sources`` and
+  ``chain_retry`` pass, but the ``chainsrc`` run had not finished when this
+  was written, so the cost of those points is not measured.
+- ``mmarray_smoke`` (reduced) fails its case "fix-bus bit stuck at the PE
+  inputs", which forces one fix-bus bit at the input register of every PE.
+  Only the PE that runs the fix pass checks that register, and the bus check
+  where the bus is driven stays clean, so the array now names that PE
+  (PE_REG) instead of raising FIXBUS. A bus fault past the driver's check
+  would therefore retire one fix PE after another, as review case 6 warns.
+  Checking the fix input register in every PE while a fix word is live, and
+  raising FIXBUS when more than one PE fails, would tell the two cases apart.
+  It is not built.
 - These alarms are not tied to one chain and still flush both
   multiplications in flight: SEQ, VERIFY, ARR_CTL other than the result word
   parity, lkb_fadd's guard and the copy compare of anything but the written
   data, NINV, clash, ECC on lkb_fadd and exponent reads, a fix word with no
-  fix pass, errors on forwarded words while both schedules run, and a retry
-  that retires a PE. Both multiplications are issued again and overlap as
-  before, so the cost stays near one multiplication: 131 cycles at s = 32 and
-  235 at s = 64 at the worst fault point (``test-datapath-full``,
-  ``chainsrc``). That figure comes from a testbench stand-in for the ECC alarm
-  with its chain tie cleared, not from each of these sources.
+  fix pass, errors of a PE between passes on registers other than its
+  operand words while both schedules run, and a retry that retires a PE.
+  Both multiplications are issued again and overlap as before, so the cost
+  stays near one multiplication: 131 cycles at s = 32 and 235 at s = 64 at
+  the worst fault point (``test-datapath-full``, ``chainsrc``). That figure
+  comes from a testbench stand-in for the ECC alarm with its chain tie
+  cleared, not from each of these sources.
 - The failing chain's multiplication runs to its end before its retry, so an
   early fault costs as much as a late one. The lkb_seq formal harness ties
   ``retry_one`` low, so the release checks do not cover a retry of one chain.
@@ -513,15 +526,15 @@ not built yet, or a weakness found by a probe or by reasoning.
 - The first A row of an operation arrives in exactly the cycle its first pass
   start is decoded. A longer read latency than ``LKB_RD_LAT`` = 3 would need a
   later first round, or raises ``ARR_CTL``.
-- A stuck bit in a PE's own fix-bus input register is reported as FIXBUS, so
-  that PE is never retired and its jobs abort. While FIXBUS silences a PE's
-  fix pass, that PE's parity errors on operand words of the other
-  multiplication in flight are dropped too, and that chain now commits,
-  which needs a second, independent fault in the same PE and pass to matter.
-- A parity alarm on operand words that pass through an active PE running no
-  pass names the chain of that PE's last pass, which may be the other chain.
-  Such an error is tied to one chain only while one schedule has run alone
-  for three cycles.
+- An operand word error that comes in the same cycle as an error of another
+  register of the same PE, or bad operand words of both chains in one PE in
+  one cycle, is not tied to a chain and flushes both multiplications while
+  both schedules run. The chain bit beside an operand word has no parity of
+  its own, so a flip of it together with a bad word in the same register
+  ties that error to the wrong chain (two independent faults). No test
+  places a bad fix-bus word and a bad operand word of the other chain in
+  one PE in the same fix pass, so the operand checks that now stay on in
+  that case are covered by reasoning only.
 - The PE's counter copies do not report a flip while the counter is idle; the
   next pass reloads both.
 - NINV has no residue prediction. A fault inside lkb_fadd on N' is caught by

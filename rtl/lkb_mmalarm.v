@@ -17,6 +17,7 @@ module lkb_mmalarm #(
 
     // Schedules and slots
     input wire [              1:0] sched_running,
+    input wire [              1:0] sched_placed,
     input wire                     busy_any,
     input wire                     ring_chain,
     input wire [2*`LKB_SLOT_W-1:0] dst_slot,
@@ -75,6 +76,31 @@ module lkb_mmalarm #(
   wire [NUM_PE-1:0] pe_fix_bus = pe_err_fix & {NUM_PE{fix_bus_d2_reg}};
   wire [NUM_PE-1:0] pe_fix_own = pe_err_fix & ~{NUM_PE{fix_bus_d2_reg}};
 
+  // Forwarded operand words that no pass will read any more
+  //
+  // Once a chain has placed every pass, a bad word of that chain matters only if a PE downstream
+  // is still busy with the chain, and that PE checks the word itself when it takes it. We drop the
+  // other reports, because they would come after the operation has ended and flush the other
+  // chain's operation too.
+  wire [NUM_PE-1:0] down1;
+  wire [NUM_PE-1:0] down0;
+  assign down1[NUM_PE-1] = 1'b0;
+  assign down0[NUM_PE-1] = 1'b0;
+  genvar d;
+  generate
+    for (d = 0; d < NUM_PE - 1; d = d + 1) begin : g_down
+      assign down1[d] = down1[d+1] || (pe_busy[d+1] && slot_chain[d+1]);
+      assign down0[d] = down0[d+1] || (pe_busy[d+1] && !slot_chain[d+1]);
+    end
+  endgenerate
+  wire [NUM_PE-1:0] live1 = down1 | {NUM_PE{sched_running[1] && !sched_placed[1]}};
+  wire [NUM_PE-1:0] live0 = down0 | {NUM_PE{sched_running[0] && !sched_placed[0]}};
+  wire [NUM_PE-1:0] pe_op_stale = pe_err_op & ((pe_err_op_chain & ~live1) | (~pe_err_op_chain & ~live0));
+  wire [NUM_PE-1:0] by_op_stale = by_err_op & ((by_err_op_chain & ~live1) | (~by_err_op_chain & ~live0));
+  wire [NUM_PE-1:0] pe_reg_live = pe_err_reg & ~pe_op_stale;
+  wire [NUM_PE-1:0] pe_op_live = pe_err_op & ~pe_op_stale;
+  wire [NUM_PE-1:0] by_op_live = by_err_op & ~by_op_stale;
+
   // Source selection: the lowest PE with an error, then the sources that name no PE
   reg pe_hit;
   reg [`LKB_PE_W-1:0] pe_sel;
@@ -91,23 +117,23 @@ module lkb_mmalarm #(
     pe_word  = {`LKB_WIDX_W{1'b0}};
     pe_iter  = {`LKB_ITER_W{1'b0}};
     for (c = NUM_PE - 1; c >= 0; c = c - 1) begin
-      if (pe_err_csa[c] || pe_err_reg[c] || pe_err_qadd[c] || pe_err_pass[c] || pe_fix_own[c]) begin
+      if (pe_err_csa[c] || pe_reg_live[c] || pe_err_qadd[c] || pe_err_pass[c] || pe_fix_own[c]) begin
         pe_hit = 1'b1;
         pe_sel = c[`LKB_PE_W-1:0];
         pe_chain = (pe_err_op[c] && !pe_err_csa[c]) ? pe_err_op_chain[c] : slot_chain[c];
         pe_word = pe_err_word[c*`LKB_WIDX_W+:`LKB_WIDX_W];
         pe_iter = pe_err_iter[c*`LKB_ITER_W+:`LKB_ITER_W];
         pe_src   = pe_err_csa[c] ? `LKB_ASRC_PE_CSA :
-                   (pe_err_reg[c] || pe_fix_own[c]) ? `LKB_ASRC_PE_REG :
+                   (pe_reg_live[c] || pe_fix_own[c]) ? `LKB_ASRC_PE_REG :
                    pe_err_qadd[c] ? `LKB_ASRC_PE_QADD : `LKB_ASRC_PE_PASS;
       end
     end
   end
 
   wire bypass_link_err = |by_err_link;
-  wire bypass_op_err = |by_err_op;
+  wire bypass_op_err = |by_op_live;
   wire bypass_link_chain = |(by_err_link & slot_chain);
-  wire bypass_op_chain = |(by_err_op & by_err_op_chain);
+  wire bypass_op_chain = |(by_op_live & by_err_op_chain);
   wire pe_fix_err = |pe_fix_bus;
   wire pe_fix_chain = |(pe_fix_bus & slot_chain);
   wire pe_ctl_err = |pe_err_ctl;
@@ -159,8 +185,8 @@ module lkb_mmalarm #(
       ~(busy_d1_reg & busy_d2_reg & ~(chain_d1_reg ^ slot_chain));
   wire fix_live_err = fix_par_err && fix_live;
   wire [NUM_PE-1:0] pe_owned_err = pe_err_any | pe_err_fix;
-  wire [NUM_PE-1:0] op_err_of1 = (pe_err_op & pe_err_op_chain) | (by_err_op & by_err_op_chain);
-  wire [NUM_PE-1:0] op_err_of0 = (pe_err_op & ~pe_err_op_chain) | (by_err_op & ~by_err_op_chain);
+  wire [NUM_PE-1:0] op_err_of1 = (pe_op_live & pe_err_op_chain) | (by_op_live & by_err_op_chain);
+  wire [NUM_PE-1:0] op_err_of0 = (pe_op_live & ~pe_err_op_chain) | (by_op_live & ~by_err_op_chain);
 
   wire forward_err = (|pe_err_loose) || bypass_link_err;
   wire tied_err1 = (|(pe_owned_err & slot_chain)) || (|op_err_of1) ||

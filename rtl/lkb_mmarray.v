@@ -613,6 +613,7 @@ module lkb_mmarray #(
       .rst_n          (rst_n),
       .flush          (flush),
       .sched_running  (sched_running),
+      .sched_placed   (sched_placed),
       .busy_any       (busy_any),
       .ring_chain     (sc_head_act[1]),
       .dst_slot       (sc_dst_slot),
