@@ -447,8 +447,9 @@ not built yet, or a weakness found by a probe or by reasoning.
   ``test-datapath-full`` test, ``test-top-fault`` ``chain_sources`` and
   ``chain_retry`` pass, but the ``chainsrc`` run had not finished when this
   was written, so the cost of those points is not measured.
-- ``mmarray_smoke`` (reduced) fails its case "fix-bus bit stuck at the PE
-  inputs", which forces one fix-bus bit at the input register of every PE.
+- ``mmarray_smoke`` fails, in the reduced and formal builds, its case
+  "fix-bus bit stuck at the PE inputs" (4 checks), which forces one fix-bus
+  bit at the input register of every PE.
   Only the PE that runs the fix pass checks that register, and the bus check
   where the bus is driven stays clean, so the array now names that PE
   (PE_REG) instead of raising FIXBUS. A bus fault past the driver's check
