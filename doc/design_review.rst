@@ -491,11 +491,9 @@ worked through the RTL, and each row gives the outcome.
        both (5 of 20 per chain order at s = 32, 8 of 52 at s = 64).
      - Medium
      - ``lone_run`` in the array's alarm logic, from the running flags of the
-       two schedules over three cycles. Tying the forwarded words while both
-       schedules run needs the chain of the words at each slot, which is not
-       built (known issue).
-     - ``test-datapath-full`` ``chainsrc`` (feed, a known failure); the case
-       with both schedules running is covered by reasoning only
+       two schedules over three cycles. The forwarded words now carry their
+       chain (A2).
+     - ``test-datapath-full`` ``chainsrc`` (feed)
 
 Review of the lockstep copy of lkb_fadd
 ---------------------------------------
@@ -601,8 +599,8 @@ were worked through the RTL before they landed.
        itself. An operand word error together with another register error of
        the same PE, or bad words of both chains in one PE and cycle, still
        flushes both.
-     - ``test-datapath-full`` ``chainsrc`` (feed, still listed as a known
-       failure until its run on the current RTL has finished);
+     - ``test-datapath-full`` ``chainsrc`` (feed: every fault point retries
+       one chain, worst 129 cycles at s = 32 and 231 at s = 64);
        ``test-top-fault`` ``chain_sources``
    * - A3
      - lkb_mmarray held about 820 lines of logic, past the split point.

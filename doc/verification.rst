@@ -146,8 +146,8 @@ p and q multiplication pair, RSA-4096      418 cycles                   ``test-t
 Retry of one chain of a pair, s = 32       129 cycles       226         ``test-datapath-full``
 Retry of one chain of a pair, s = 64       231 cycles       328         ``test-datapath-full``
 Retry of one chain after a ring buffer,    114 to 131       226         ``test-datapath-full``
-fix bus, result word, tag or ECC alarm,    cycles
-s = 32
+feed, fix bus, result word, tag or ECC     cycles
+alarm, s = 32
 Same, s = 64                               210 to 233       328         ``test-datapath-full``
                                            cycles
 Retry of both after a full flush, s = 32   131 cycles       226         ``test-datapath-full``
@@ -438,15 +438,6 @@ not built yet, or a weakness found by a probe or by reasoning.
 - When PE errors of both chains arrive in one cycle, the error log records
   only the error that wins the selection (``retry_two_chains``), although the
   retry itself covers both.
-- ``test-datapath-full`` ``chainsrc`` fails, and stays listed until it has
-  run to the end on the current RTL. With the chain bit on forwarded operand
-  words alone (review case A2), 5 of 20 feed fault points per chain order at
-  s = 32 and 6 of 52 at s = 64 still flushed both chains, because the last
-  slots reported the bad word after its operation had ended. Reports that no
-  pass can read are now dropped, and with that change every other
-  ``test-datapath-full`` test, ``test-top-fault`` ``chain_sources`` and
-  ``chain_retry`` pass, but the ``chainsrc`` run had not finished when this
-  was written, so the cost of those points is not measured.
 - ``mmarray_smoke`` fails, in the reduced and formal builds, its case
   "fix-bus bit stuck at the PE inputs" (4 checks), which forces one fix-bus
   bit at the input register of every PE.

@@ -37,7 +37,7 @@ DP_TESTS := model mm mmlong mmfew prod inflight vec cycles qloop flush chainretr
 # Known failures, listed in doc/verification.rst: they run and are reported, and
 # do not fail the target. Any other failure does.
 DP_KNOWN_FAIL_reduced :=
-DP_KNOWN_FAIL_full := chainsrc
+DP_KNOWN_FAIL_full :=
 
 # The reduced build (4 PEs, 16 words) runs every test; the full build adds
 # the sizes and cycle budgets that only 32 PEs and 128 words can show
