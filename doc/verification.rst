@@ -160,7 +160,7 @@ Transient recovery of alarmed RSA-2048     339 of 342       95%         ``campai
 runs, 2,000 flips                          (99.1%)
 lkb_fadd alone, worst slack at 480 MHz     +266.8 ps        0           ``synth-fadd``
 One PE alone, worst slack at 480 MHz       +241.5 ps        0           ``synth-pe``
-Reduced top level, worst slack at 480 MHz  +210.6 ps        0           ``synth-reduced``
+Reduced top level, worst slack at 480 MHz  +215.9 ps        0           ``synth-reduced``
 Whole design, worst slack at 480 MHz       +88.7 ps         0           ``synth``
 =========================================  ===============  ==========  ====================
 

@@ -113,7 +113,7 @@ equivalence only (`make formal`, outside CI).
 | Stuck-at detection coverage, one PE | 99.14% | 99% | `make detect-pe` |
 | Stuck-at detection coverage, lkb_fadd with its downstream checks (sample of 24,570 faults) | 100.00% | 99% | `make detect-fadd` |
 | One PE alone, worst slack at 480 MHz, slow corner, before placement | +241.5 ps | 0 | `make synth-pe` |
-| Reduced top level (4 PEs), worst slack at 480 MHz | +210.6 ps | 0 | `make synth-reduced` |
+| Reduced top level (4 PEs), worst slack at 480 MHz | +215.9 ps | 0 | `make synth-reduced` |
 | Whole design, worst slack at 480 MHz | +88.7 ps | 0 | `make synth` |
 | Whole design, cells | 2,189,729 | | `make synth` |
 
