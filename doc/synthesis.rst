@@ -97,6 +97,9 @@ or it is encoded differently from its twin. The kept modules are:
   lkb_regs with its complemented twin and their compare. The pair row of the
   netlist check takes ``=`` as its width there, because the width is NUM_PE,
   and passes when both registers have the same number of flops, at least one.
+- ``lkb_mmring``, the feed, fix bus and ring buffer of the array. Its head
+  flops are loaded with the same values as flops of the schedules and are
+  compared with them, so outside their own module they would be merged.
 
 The complemented copies inside one module are the counters ``iter_inv_reg``
 and ``res_count_inv_reg`` of ``lkb_mmsched``. A counter copy that counts from

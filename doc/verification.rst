@@ -238,8 +238,8 @@ p and q multiplication pair, RSA-4096      418 cycles                   ``test-t
 Retry of one chain of a pair, s = 32       129 cycles       226         ``test-datapath-full``
 Retry of one chain of a pair, s = 64       231 cycles       328         ``test-datapath-full``
 Retry of one chain after a ring buffer,    114 to 131       226         ``test-datapath-full``
-fix bus, result word, tag or ECC alarm,    cycles
-s = 32
+feed, fix bus, result word, tag or ECC     cycles
+alarm, s = 32
 Same, s = 64                               210 to 233       328         ``test-datapath-full``
                                            cycles
 Retry of both after a full flush, s = 32   131 cycles       226         ``test-datapath-full``
@@ -254,7 +254,7 @@ Transient recovery of alarmed RSA-2048     339 of 342       95%         ``campai
 runs, 2,000 flips                          (99.1%)
 lkb_fadd alone, worst slack at 480 MHz     +288.5 ps        0           ``synth-fadd``
 One PE alone, worst slack at 480 MHz       +172.6 ps        0           ``synth-pe``
-Reduced top level, worst slack at 480 MHz  +202.1 ps        0           ``synth-reduced``
+Reduced top level, worst slack at 480 MHz  +215.9 ps        0           ``synth-reduced``
 Whole design, worst slack at 480 MHz       +88.7 ps         0           ``synth``
 =========================================  ===============  ==========  ====================
 
@@ -1177,22 +1177,17 @@ not built yet, or a weakness found by a probe or by reasoning.
   only the chain of the array's first record counts the failure towards its
   retry limit and the retirement rule. The other chain's operation is retried
   without its failure being counted (found by reasoning, no test).
-- ``test-datapath-full`` ``chainsrc`` fails. A bad feed word of one chain
-  also fails the operand parity of the PEs that forward it down the ring
-  after the other schedule has started, and those errors are not tied to one
-  chain (review cases C6 and C16), so 5 of 20 feed fault points per chain
-  order at s = 32 and 8 of 52 at s = 64 still flush both chains, and
-  ``chainsrc`` does not measure the cost of those points.
 - These alarms are not tied to one chain and still flush both
   multiplications in flight: SEQ, VERIFY, ARR_CTL other than the result word
   parity, lkb_fadd's guard and the copy compare of anything but the written
   data, NINV, clash, ECC on lkb_fadd and exponent reads, a fix word with no
-  fix pass, errors on forwarded words while both schedules run, and a retry
-  that retires a PE. Both multiplications are issued again and overlap as
-  before, so the cost stays near one multiplication: 131 cycles at s = 32 and
-  235 at s = 64 at the worst fault point (``test-datapath-full``,
-  ``chainsrc``). That figure comes from a testbench stand-in for the ECC alarm
-  with its chain tie cleared, not from each of these sources.
+  fix pass, errors of a PE between passes on registers other than its
+  operand words while both schedules run, and a retry that retires a PE.
+  Both multiplications are issued again and overlap as before, so the cost
+  stays near one multiplication: 131 cycles at s = 32 and 235 at s = 64 at
+  the worst fault point (``test-datapath-full``, ``chainsrc``). That figure
+  comes from a testbench stand-in for the ECC alarm with its chain tie
+  cleared, not from each of these sources.
 - The failing chain's multiplication runs to its end before its retry, so an
   early fault costs as much as a late one. The 4,095-cycle fallback for a dropped operation that never ends (review
   case C8) is covered by reasoning only.
@@ -1262,15 +1257,15 @@ not built yet, or a weakness found by a probe or by reasoning.
 - The first A row of an operation arrives in exactly the cycle its first pass
   start is decoded. A longer read latency than ``LKB_RD_LAT`` = 3 would need a
   later first round, or raises ``ARR_CTL``.
-- A stuck bit in a PE's own fix-bus input register is reported as FIXBUS, so
-  that PE is never retired and its jobs abort. While FIXBUS silences a PE's
-  fix pass, that PE's parity errors on operand words of the other
-  multiplication in flight are dropped too, and that chain now commits,
-  which needs a second, independent fault in the same PE and pass to matter.
-- A parity alarm on operand words that pass through an active PE running no
-  pass names the chain of that PE's last pass, which may be the other chain.
-  Such an error is tied to one chain only while one schedule has run alone
-  for three cycles.
+- An operand word error that comes in the same cycle as an error of another
+  register of the same PE, or bad operand words of both chains in one PE in
+  one cycle, is not tied to a chain and flushes both multiplications while
+  both schedules run. The chain bit beside an operand word has no parity of
+  its own, so a flip of it together with a bad word in the same register
+  ties that error to the wrong chain (two independent faults). No test
+  places a bad fix-bus word and a bad operand word of the other chain in
+  one PE in the same fix pass, so the operand checks that now stay on in
+  that case are covered by reasoning only.
 - The PE's counter and word count copies do not report a flip while the
   counter is idle; the next pass reloads both.
 - The valid flag predictions of the PE use the main pass counters, so a
