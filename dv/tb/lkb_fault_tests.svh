@@ -2076,9 +2076,13 @@ class lkb_checker_fault_tests extends lkb_chain_fault_tests;
         lkb_csa_ctl::tree = tree;
         lkb_csa_ctl::layer = layer;
         lkb_csa_ctl::skip = 40 + 7 * layer;
+        // The soundness mirrors of the trees hold only on fault-free sums, so the checkers are off
+        // for the faulted job
+        $assertoff(0, lkb_tb_top.dut);
         lkb_csa_ctl::armed = 1;
         run_faulted(exp_job(modulus, layer % 3), allowed, what);
         lkb_csa_ctl::armed = 0;
+        $asserton(0, lkb_tb_top.dut);
         lkb_report::check(lkb_csa_ctl::fired, {what, ": the fault was never injected"});
         if (!lkb_csa_ctl::fired) continue;
         $display("%s: flipped at cycle %0d", what, lkb_csa_ctl::fired_cycle);
