@@ -435,26 +435,29 @@ parity trees of the product out of the product cycle.
 The PE reports on its own outputs, each registered and each quiet while the
 PE is retired:
 
-============  ===============================================================
-Output        Raised when
-============  ===============================================================
-``err_csa``   A layer of the product, accumulate or high tree fails its
-              check. The flags of the three trees are registered
-              before they are combined, so the alarm comes one cycle later
-              than the other register checks, with the word of the cycle in
-              which the tree worked.
-``err_reg``   A pipeline, link, operand, delay-line, result or fix-pass
-              quotient register fails its parity, link word 0 fails its
-              parity as a pass starts, a valid flag differs from its
-              prediction, or a word count differs from its copy
-``err_qadd``  The two quotient adders disagree
-``err_pass``  A normal pass or a fix pass fails its residue check
-``err_ctl``   A pass emits the wrong word count, a pass starts without the
-              first link word, or the counter copy disagrees
-``err_fix``   A fix-bus word fails its parity at the PE's fix input register
-``err_op``    The register errors of this report are all operand words of
-              one chain, which ``err_op_chain`` names
-============  ===============================================================
+==============  ===============================================================
+Output          Raised when
+==============  ===============================================================
+``err_csa``     A layer of the product, accumulate or high tree fails its
+                check. The flags of the three trees are registered
+                before they are combined, so the alarm comes one cycle later
+                than the other register checks, with the word of the cycle in
+                which the tree worked.
+``err_reg``     A pipeline, link, operand, delay-line, result or fix-pass
+                quotient register fails its parity, link word 0 fails its
+                parity as a pass starts, a valid flag differs from its
+                prediction, or a word count differs from its copy
+``err_qadd``    The two quotient adders disagree
+``err_pass``    A normal pass or a fix pass fails its residue check
+``err_ctl``     A pass emits the wrong word count, a pass starts without the
+                first link word, or the counter copy disagrees
+``err_fix``     A fix-bus word of the PE's own fix pass fails its parity at
+                the PE's fix input register
+``err_fix_in``  The fix input register fails its parity in any cycle, whether
+                the PE runs a fix pass or not
+``err_op``      The register errors of this report are all operand words of
+                one chain, which ``err_op_chain`` names
+==============  ===============================================================
 
 The fix pass is checked with
 
@@ -482,13 +485,20 @@ never come from the bus and may belong to the other multiplication in flight.
 
 A bad word on ``fix_prev_reg`` is either the bus's fault or a fault of that
 register, and only the second should retire the PE. The array checks the
-parity of ``fix_word_reg`` where it drives the bus, and the PE reports the
-same word two cycles later. If the bus check failed for that word, the array
+parity of ``fix_word_reg`` where it drives the bus, and every PE checks its
+own ``fix_prev_reg`` in every cycle and reports it on ``err_fix_in``, two
+cycles after the array's check of the same word. The bus is taken to be at
+fault when the array's check failed for that word, or when two or more PEs
+report ``err_fix_in`` in the same cycle, because a fault on the bus wires
+past the driver's check spoils the word in every PE at once. The array then
 raises FIXBUS with no PE named, so a stuck bus bit ends in an abort and never
-in a retirement. Otherwise the fault is in the PE's own input register and
-the array raises PE_REG naming the PE, the word loaded into the register and
-the iteration of the fix pass, so a stuck bit there retires the PE like any
-other register fault (``test-top-fault`` ``fixin_pe``).
+in a retirement. A lone ``err_fix_in`` or ``err_fix`` with a good bus is a
+fault of that PE's input register, and the array raises PE_REG naming the
+PE, so a stuck bit there retires the PE like any other register fault
+(``test-top-fault`` ``fixin_pe``). A lone report from a PE that runs no fix
+pass checks no chain's data, so that alarm flushes both chains. With a single
+active PE left, a bus fault past the driver's check cannot be told from that
+PE's register fault, but lkb_fmgr never retires the last active PE.
 
 Every operand register of the PE and of the bypass carries a chain bit
 beside the word. The feed register sets it to the chain of the schedule that
@@ -702,10 +712,11 @@ Feed register parity, A       FEED                    chain
 word parity, bypass operand
 parity
 Fix bus parity at the array,  FIXBUS                  chain
-and at the fix PE's input
-when the array's check
-failed for the same word
-Fix PE's input register       PE_REG                  PE, word, iteration, chain
+at the fix PE's input when
+the array's check failed for
+the same word, and at two or
+more PEs' inputs at once
+A lone PE's input register    PE_REG                  PE, word, iteration, chain
 parity with a good bus word
 Iteration and word counts,    ARR_CTL                 chain
 duplicated counters,
@@ -788,7 +799,8 @@ RING from a retired slot's bypass  before
 =================================  ============================================
 
 Every other error clears ``alarm_one`` for the cycle, so that alarm flushes
-both chains. These are a fix-bus word with no fix pass, every other ARR_CTL
+both chains. These are a fix-bus word with no fix pass, a fix input register
+error of a PE outside its own fix pass, every other ARR_CTL
 check, and the errors of the last row while both schedules run. A PE between
 passes holds its other registers under the chain of its last pass, and a
 retired slot's link lane records no chain at all. While one schedule runs

@@ -772,8 +772,23 @@ were worked through the RTL before they landed.
        silenced, because those words never come from the bus.
      - ``test-top-fault`` ``fixin_pe`` (PE 2 retired, that job and the next
        two correct); ``fixbus`` and ``fixbus_perm`` (abort, no PE retired);
-       ``fixpass_pe``. ``mmarray_smoke`` shows that a stuck bit at every PE's
-       fix input now retires the fix PE (known issue).
+       ``fixpass_pe``
+   * - A4
+     - With A1 alone, a fault on the fix bus wires past the driver's check
+       (one bit stuck at the input register of every PE) left the driver's
+       check clean, so the array named the PE running the fix pass as PE_REG.
+       That would retire one sound fix PE after another, the case the review
+       of the plan raised for the fix bus.
+     - High
+     - Every PE checks its fix input register in every cycle
+       (``err_fix_in``). Two or more PEs failing in the same cycle is a bus
+       fault and raises FIXBUS with no PE, and only a lone failure with a good
+       bus word at the driver names a PE. A lone failure outside that PE's
+       own fix pass flushes both chains. With one active PE left the two
+       cases look alike, and lkb_fmgr never retires that PE.
+     - ``mmarray_smoke`` (fix-bus bit stuck at the inputs of every PE:
+       FIXBUS and no PE named, in the reduced and formal builds);
+       ``test-top-fault`` ``fixin_pe``, ``fixbus``, ``fixbus_perm``
    * - A2
      - A bad feed word of one chain fails the operand parity of every PE and
        bypass that forwards it down the ring. After the other schedule had

@@ -345,14 +345,17 @@ Code    Source      Check
 ======  ==========  ================================================
 1       PE_CSA      Predicted parity of a carry-save layer
 2       PE_REG      Parity of a PE pipeline, link or operand register,
-                    or of its fix-bus input register while the bus
-                    word was good where it was driven
+                    or of its fix-bus input register when the bus word
+                    was good where it was driven and no other PE's
+                    input register failed in the same cycle
 3       PE_QADD     Checked quotient adder
 4       PE_PASS     Per-pass residue of a PE
 5       RING        Ring buffer parity
 6       FEED        Operand feed parity
-7       FIXBUS      Fix bus parity where the bus is driven, and at the
-                    fix PE's input for a word that was already bad there
+7       FIXBUS      Fix bus parity where the bus is driven, at the fix
+                    PE's input for a word that was already bad there,
+                    and at the input registers of two or more PEs at
+                    once
 8       FADD        Vector unit lanes, sum parity, shared control, flags,
                     or a disagreement of its two copies
 9       RES_MUL     End-of-operation residue check

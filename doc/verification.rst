@@ -1143,7 +1143,7 @@ Run                 Result                                     Run time
 ``gate-pe``, prod   1,181 rows compared, no mismatch, no X     253 s
 ``gate-pe``, qloop  497 rows compared, no mismatch, no X       221 s
 ``gate-pe``, flush  1,946 rows compared, no mismatch, no X     482 s
-``gate-top``        FAIL, stopped at cycle 2,367 (below)     52 min
+``gate-top``        FAIL, stopped at cycle 2,367 (below)       52 min
 ==================  =========================================  ============
 
 In the PE netlist 1,297 of the 1,665 flops are known after reset, and none of
