@@ -86,8 +86,9 @@ module lkb_mmalarm #(
   wire [NUM_PE-1:0] pe_fix_bus = pe_err_fix & {NUM_PE{fix_bus_bad}};
   wire [NUM_PE-1:0] pe_fix_own = (pe_err_fix | pe_err_fix_in) & ~{NUM_PE{fix_bus_bad}};
 
-  // A lone input register fault outside the PE's own fix pass checks no chain's data
-  wire fix_in_stray = (|(pe_err_fix_in & ~pe_err_fix)) || fix_in_multi;
+  // A lone input register fault outside the PE's own fix pass checks no chain's data. A bus
+  // fault is tied like the bus check, by the fix PE's own report.
+  wire fix_in_stray = (|(pe_err_fix_in & ~pe_err_fix)) && !fix_bus_bad;
 
   // Forwarded operand words that no pass will read any more
   //
