@@ -382,6 +382,65 @@ control into PE 0), -45.7 ps at 5 endpoints before the pass start was decoded
 a cycle ahead, and -6,505 ps with a combinational retirement bypass and no
 keep list.
 
+Layout of one PE (``make pnr``)
+-------------------------------
+
+The full design is about 2.2 million cells, far more than one layout can
+route on a machine with 24 GB of memory (about 60,000 cells already take
+18 GB on ASAP7). The PE is the block that is repeated 32 times and holds the
+worst paths, so it is laid out alone as a block, and the top level is not
+laid out. The paths outside the PE are timed only before placement
+(``make synth``).
+
+``make pnr`` runs the stock flow on ``lkb_mmpe`` with ``syn/pnr_pe.mk``, which
+takes the synthesis settings of ``syn/config.mk`` and adds the floorplan
+(45% core utilization, placement density 0.62) and a repair margin of 20 ps
+for setup and 15 ps for hold, and with ``syn/constraint_pnr_pe.sdc``. Setup is
+timed at the slow corner (WC) and hold at the fast corner (BC), and the
+report gives both checks at both corners. The SDC puts the ring link wire
+between two PEs into the port budgets on both sides: an input arrives 50 ps
+of clock-to-output plus 150 ps of wire after the edge at most and 20 ps at
+least, and an output must reach the pins 150 ps of wire plus 40 ps of setup
+before the edge, and be held 10 ps after it. After the flow,
+``syn/pnr_corners.tcl`` times the routed block with the extracted parasitics
+and writes worst and total negative slack, failing endpoints and power per
+corner, cell area against the core and the count of unrouted nets, and
+``scripts/pnr_report.py`` prints them with the router's last violation count
+and fails if a figure is missing or cannot be parsed, if a slack is negative,
+or if a net is unrouted or a violation is left. The run takes hours, so it
+runs outside CI, and ``PNR_CORES`` sets its threads.
+
+The one run so far (about three hours on six threads of a machine shared
+with other builds) laid out the PE as it was before its local checks, so it
+is one check of the flow and the constraints, not of the current PE. It did
+not finish: detailed routing was stopped by the end of the run in its second
+iteration, after the first had left 11,144 violations, so there is no routed
+result, no corner report and no DRC count. The stages that did finish gave:
+
+=======================  ===================================================
+Stage                    Result
+=======================  ===================================================
+Synthesis                7,728 um2 of cells (``lkb_mmpe`` with its kept
+                         checkers and copies)
+Placement                71,626 instances, 8,142.6 um2, 47.6% of the core
+Clock tree               78,181 instances, worst setup slack +25.9 ps at
+                         WC, no failing endpoint, clock latency 251 to
+                         300 ps
+Global route             worst setup slack -193.3 ps, total -454.2 ps
+=======================  ===================================================
+
+The miss after global routing is a fault of the constraints rather than of
+the PE. The port delays are referenced to the ideal clock, while every flop
+of the block sees the clock about 250 ps later after the clock tree. Hold
+repair at the fast corner therefore padded every input path with up to
+500 ps of buffers, and the inputs that feed the product stage directly
+(``s_op_nt`` through the operand select and the product tree into
+``prod_par_reg``) then missed setup. In the ring the upstream PE launches
+from the same clock tree, so its outputs arrive that much later too. The
+next run must reference the port delays to the block's own clock insertion
+(a virtual clock with that source latency, or the clock pin of a boundary
+register), which is not a relaxation of the clock.
+
 Known issues
 ------------
 
@@ -398,4 +457,6 @@ Known issues
 #. The PE is about 61,600 cells, so the 32 PEs of the full design are about
    2 million cells. The checker of the product tree (28,024 cells) is now
    larger than the tree it checks.
-#. Hold is not checked, and ``make pnr`` has not been run on these results.
+#. ``make pnr`` has not produced a routed PE yet (Layout of one PE, above),
+   so setup after routing and hold are not checked, and the top level is not
+   laid out.

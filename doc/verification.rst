@@ -653,8 +653,9 @@ the end of Verilator's ``main``. In coverage builds their exit functions
 (``lkb_dp_exit``, ``lkb_opmem_exit``, and libc's ``exit`` where a testbench
 imports it) are replaced by ``dv/cov/lkb_cov_exit.cpp``, which writes the
 database first. The top-level testbench exits that way only on a failure, so
-a failing run, the known failure ``retry_permanent`` included, adds nothing
-to the merge.
+a failing run adds nothing to the merge. The coverage figures below were
+measured while ``retry_permanent`` still failed, so that run is missing from
+them.
 
 Line coverage
 ~~~~~~~~~~~~~
@@ -1252,8 +1253,14 @@ not built yet, or a weakness found by a probe or by reasoning.
   The kept checker of the product tree (28,024 cells) is larger than the
   tree it checks (12,641). lkb_fadd doubles with its second
   copy, from about 12,200 to 25,193 cells (``make synth-fadd``).
-- Hold is not checked, and ``make pnr`` and the gate-level check from X have
-  not been run.
+- The layout of one PE (``make pnr``, ``doc/synthesis.rst``) was run once,
+  on the PE before its local checks were added, and its result is given
+  there. The top level is not laid out, and hold is checked only in the PE's
+  layout.
+- The recovery campaign (``make campaign-recovery``), the detection run of
+  lkb_fadd (``make detect-fadd``) and ``make synth`` at full size have not
+  been run on the merged RTL, so their figures are those of the RTL before
+  this change. ``make detect-pe`` ran on a sample only (above).
 - The first A row of an operation arrives in exactly the cycle its first pass
   start is decoded. A longer read latency than ``LKB_RD_LAT`` = 3 would need a
   later first round, or raises ``ARR_CTL``.
@@ -1330,8 +1337,13 @@ not built yet, or a weakness found by a probe or by reasoning.
   rollback from a checkpoint with bad parity, a microcode copy mismatch), a
   flip of lkb_mmsched's state to its unused code, and a clash of two pending
   lkb_fadd writes. The functional holes marked "Missing test" under Coverage
-  have no test either. The known failure ``retry_permanent`` writes no
-  coverage database.
+  have no test either.
+- The coverage figures and the line numbers of ``dv/cov/lines.tsv`` were
+  measured on the RTL before the held write of lkb_fadd, the retirement
+  rule, the PE-local checks, the mask copies and the split of lkb_mmarray.
+  ``make coverage-ci`` has not been run on the merged RTL, so its report will
+  print ``NO REASON RECORDED`` for points that moved until the reasons are
+  refreshed from a new run.
 - A cold CI run is estimated at 22 to 25 minutes on eight cores and about 85
   on two (see "CI time"), over the fifteen minutes aimed at on eight. Each of
   the 30 drawn mutant rows rebuilds its unit's testbench almost whole, about

@@ -65,17 +65,26 @@ Working and tested at the top level:
   retired PE is bypassed through registers outside it.
 - Predicted parity on every carry-save layer, parity on the registers, a
   checked quotient adder, per-pass residue checks (the fix pass included) that
-  name the PE, and a fix-bus check that never names one.
+  name the PE, parity on every pipeline, link, operand and fix-pass quotient
+  register of the PE, and predicted valid flags and copied word counts in its
+  control. The fix bus is checked where it is driven and at every PE's input
+  register, and names a PE only when that PE's register fails alone.
 - Residue end checks of every multiplication, residue prediction of every
   vector result, a residue check of every written word at the SECDED encoder,
   slot tags on every read stream, two copies of lkb_fadd in lockstep with
-  every output compared, SECDED on every word and on the job state, and a
+  every output compared and every write held until the compare has passed,
+  SECDED on every word and on the job state, and a
   sequencer with complemented copies of its counters, step frame and flight
   records, checkpoints and rollback.
-- Retry, PE retirement, abort, the abort threshold and lock, zeroize with
-  cancel, and the 16-entry error log. An alarm that names one of two
-  multiplications in flight (PE, ring buffer, feed, fix bus, result word, tag
-  and ECC alarms) retries that one alone while the other commits.
+- Retry, PE retirement (a PE named by the first alarms of an operation and
+  of its first retry is retired, whatever the word), abort, the abort
+  threshold and lock, zeroize with cancel, and the 16-entry error log, which
+  records PE errors of both chains of one cycle. An alarm that names one of
+  two multiplications in flight (PE, ring buffer, feed and forwarded operand
+  words, fix bus, result word, tag and ECC alarms) retries that one alone
+  while the other commits.
+- Registered copies of the retirement mask at the array and at the
+  registers, each checked against a complemented twin.
 - AXI4-Lite registers with job and completion queues and the interrupt, and
   the AXI4 window onto HB with its access rules. `sw/lkb_pka_regs.h` is the
   register header.
@@ -98,6 +107,11 @@ Fault campaigns, outside CI with a small sample of each in CI:
 functional coverage bins at the reduced size, with every uncovered line and
 every hole listed in `doc/verification.rst`. The full-size merge,
 `make coverage`, is defined but has not been run yet.
+
+`make pnr` lays out one PE as a block on ASAP7 at 480 MHz, with setup at
+the slow and hold at the fast corner. Its one run has not produced a routed
+result, and the top level (about 2.2 million cells) is too large to lay out
+on these machines (`doc/synthesis.rst`).
 
 `make gate` simulates the netlists of one PE and of the reduced top level
 from X in Icarus. The PE gives the RTL's outputs on every compared cycle of
@@ -133,8 +147,10 @@ is argued in `doc/verification.rst`, not proved.
 | Whole design, cells | 2,189,729 | | `make synth` |
 
 The held write of lkb_fadd adds one cycle to every operation. The figures of
-`test-top-perf`, `test-datapath-full`, `campaign-recovery`, `detect-fadd`,
-`synth-reduced` and `synth` above were measured before it.
+`test-top-perf`, `campaign-recovery`, `detect-fadd` and `synth` above were
+measured on the RTL before it and before the PE-local checks, the
+retirement rule, the mask copies and the chain bit of forwarded words, and
+have not been measured again.
 
 `doc/verification.rst` lists every test target and the known issues, and
 `doc/synthesis.rst` the timing paths and their fixes.
