@@ -413,9 +413,11 @@ runs outside CI, and ``PNR_CORES`` sets its threads.
 The one run so far (about three hours on six threads of a machine shared
 with other builds) laid out the PE as it was before its local checks, so it
 is one check of the flow and the constraints, not of the current PE. It did
-not finish: detailed routing was stopped by the end of the run in its second
-iteration, after the first had left 11,144 violations, so there is no routed
-result, no corner report and no DRC count. The stages that did finish gave:
+not finish. Detailed routing was stopped in its second iteration, after the
+first had left 11,144 violations, because it could not end within the time
+available and its 17.5 GB left too little memory for the other builds. So
+there is no routed result, no corner report and no DRC count. The stages
+that did finish gave:
 
 =======================  ===================================================
 Stage                    Result
