@@ -95,18 +95,21 @@ Fault campaigns, outside CI with a small sample of each in CI:
 
 - `make campaign-recovery` flips 2,000 single bits of array, accumulator,
   residue and sequencer state during RSA-2048 jobs, each run forked from the
-  fault-free simulation at its flip. Its last run classified all 2,000: 339
-  of the 342 alarmed runs recovered, three ended in FAULT, and none released
-  a wrong output or hung.
+  fault-free simulation at its flip. Its last run, on the RTL before the
+  changes listed under Measured results, classified all 2,000: 339 of the
+  342 alarmed runs recovered, three ended in FAULT, and none released a
+  wrong output or hung.
 - `make detect` measures stuck-at detection coverage of one synthesized PE,
   and of lkb_fadd together with the units that check its results, with
-  kyupy. Both meet the 99% target, lkb_fadd on a sample of its faults
+  kyupy. Both meet the 99% target on random samples of their faults, and
+  neither whole fault list has been run on the current RTL
   (`doc/verification.rst`).
 
 `make coverage-ci` measures line coverage of every RTL module and the
 functional coverage bins at the reduced size, with every uncovered line and
-every hole listed in `doc/verification.rst`. The full-size merge,
-`make coverage`, is defined but has not been run yet.
+every hole listed in `doc/verification.rst`. Its one run was on the RTL
+before the latest changes, and the full-size merge, `make coverage`, is
+defined but has not been run yet.
 
 `make pnr` lays out one PE as a block on ASAP7 at 480 MHz, with setup at
 the slow and hold at the fast corner. Its one run has not produced a routed
