@@ -235,15 +235,15 @@ RSA-4096 CRT signature, one PE retired     1,210,619        2,900,000   ``test-t
                                            cycles
 p and q multiplication pair, RSA-2048      214 cycles                   ``test-top-perf``
 p and q multiplication pair, RSA-4096      418 cycles                   ``test-top-perf``
-Retry of one chain of a pair, s = 32       129 cycles       226         ``test-datapath-full``
-Retry of one chain of a pair, s = 64       231 cycles       328         ``test-datapath-full``
-Retry of one chain after a ring buffer,    114 to 131       226         ``test-datapath-full``
+Retry of one chain of a pair, s = 32       128 cycles       227         ``test-datapath-full``
+Retry of one chain of a pair, s = 64       230 cycles       329         ``test-datapath-full``
+Retry of one chain after a ring buffer,    115 to 129       227         ``test-datapath-full``
 feed, fix bus, result word, tag or ECC     cycles
 alarm, s = 32
-Same, s = 64                               210 to 233       328         ``test-datapath-full``
+Same, s = 64                               209 to 231       329         ``test-datapath-full``
                                            cycles
-Retry of both after a full flush, s = 32   131 cycles       226         ``test-datapath-full``
-Retry of both after a full flush, s = 64   235 cycles       328         ``test-datapath-full``
+Retry of both after a full flush, s = 32   143 cycles       227         ``test-datapath-full``
+Retry of both after a full flush, s = 64   235 cycles       329         ``test-datapath-full``
 Stuck-at detection coverage, one PE        99.95% on a      99%         ``detect-pe``
 (run stopped, see below)                   sample of
                                            49,110 faults
@@ -1185,7 +1185,7 @@ not built yet, or a weakness found by a probe or by reasoning.
   fix pass, errors of a PE between passes on registers other than its
   operand words while both schedules run, and a retry that retires a PE.
   Both multiplications are issued again and overlap as before, so the cost
-  stays near one multiplication: 131 cycles at s = 32 and 235 at s = 64 at
+  stays near one multiplication: 143 cycles at s = 32 and 235 at s = 64 at
   the worst fault point (``test-datapath-full``, ``chainsrc``). That figure
   comes from a testbench stand-in for the ECC alarm with its chain tie
   cleared, not from each of these sources.

@@ -138,8 +138,9 @@ is argued in `doc/verification.rst`, not proved.
 | 2,048-bit multiplication, one PE retired | 234 cycles | 520 | `make test-top-perf` |
 | RSA-2048 CRT signature, one PE retired | 335,427 cycles | 720,000 | `make test-top-perf` |
 | RSA-4096 CRT signature, one PE retired | 1,210,619 cycles | 2,900,000 | `make test-top-perf` |
-| Retry of one chain of a pair after a PE alarm, s = 32 and s = 64 | 129 and 231 cycles | 226 and 328 | `make test-datapath-full` |
-| Retry of both multiplications after a full flush, s = 32 and s = 64 | 131 and 235 cycles | 226 and 328 | `make test-datapath-full` |
+| Retry of one chain of a pair after a PE alarm, s = 32 and s = 64 | 128 and 230 cycles | 227 and 329 (one multiplication, 127 and 229 cycles, plus 100) | `make test-datapath-full` |
+| Retry of one chain after a ring buffer, feed, fix bus, result word, tag or ECC alarm, s = 32 and s = 64 | at most 129 and 231 cycles | 227 and 329 | `make test-datapath-full` |
+| Retry of both multiplications after a full flush, s = 32 and s = 64 | 143 and 235 cycles | 227 and 329 | `make test-datapath-full` |
 | Transient recovery after an alarm, RSA-2048, 2,000 flips | 339 of 342 (99.1%) | 95% | `make campaign-recovery` |
 | Retry cost in the recovery campaign, worst run | 210 cycles | 226 | `make campaign-recovery` |
 | Stuck-at detection coverage, one PE (random sample of 49,110 of 311,458 faults; the whole-list run did not finish) | 99.95% | 99% | `make detect-pe` |
@@ -149,8 +150,8 @@ is argued in `doc/verification.rst`, not proved.
 | Whole design, worst slack at 480 MHz | +88.7 ps | 0 | `make synth` |
 | Whole design, cells | 2,189,729 | | `make synth` |
 
-The held write of lkb_fadd adds one cycle to every operation. The figures of
-`test-top-perf`, `campaign-recovery`, `detect-fadd` and `synth` above were
+The held write of lkb_fadd adds one cycle to every operation, and so to the
+retry limits. The figures of `test-top-perf`, `campaign-recovery`, `detect-fadd` and `synth` above were
 measured on the RTL before it and before the PE-local checks, the
 retirement rule, the mask copies and the chain bit of forwarded words, and
 have not been measured again.
