@@ -30,7 +30,7 @@ module lkb_detect_pe_rec (
       $fdisplay(fd, "# in s_link_sum_par 1\n# in s_link_carry_par 1\n# in s_op_valid 1");
       $fdisplay(fd, "# in s_op_b %0d\n# in s_op_b_par 1\n# in s_op_nt %0d\n# in s_op_nt_par 1",
                 `LKB_WORD_W, `LKB_WORD_W);
-      $fdisplay(fd, "# in fix_word %0d\n# in fix_par 1", `LKB_WORD_W);
+      $fdisplay(fd, "# in s_op_chain 1\n# in fix_word %0d\n# in fix_par 1", `LKB_WORD_W);
       $fdisplay(
           fd,
           "# out m_link_valid 1\n# out m_link_first 1\n# out m_link_sum %0d\n# out m_link_carry %0d",
@@ -58,12 +58,12 @@ module lkb_detect_pe_rec (
               `LKB_DETECT_PE.start_mode, `LKB_DETECT_PE.start_iter, `LKB_DETECT_PE.start_a,
               `LKB_DETECT_PE.start_a_par, `LKB_DETECT_PE.pass_words, `LKB_DETECT_PE.emit_words,
               `LKB_DETECT_PE.emit_drop, `LKB_DETECT_PE.res_b, `LKB_DETECT_PE.res_nt);
-      $fwrite(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h ", `LKB_DETECT_PE.s_link_valid,
+      $fwrite(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h ", `LKB_DETECT_PE.s_link_valid,
               `LKB_DETECT_PE.s_link_first, `LKB_DETECT_PE.s_link_sum, `LKB_DETECT_PE.s_link_carry,
               `LKB_DETECT_PE.s_link_sum_par, `LKB_DETECT_PE.s_link_carry_par,
               `LKB_DETECT_PE.s_op_valid, `LKB_DETECT_PE.s_op_b, `LKB_DETECT_PE.s_op_b_par,
-              `LKB_DETECT_PE.s_op_nt, `LKB_DETECT_PE.s_op_nt_par, `LKB_DETECT_PE.fix_word,
-              `LKB_DETECT_PE.fix_par);
+              `LKB_DETECT_PE.s_op_nt, `LKB_DETECT_PE.s_op_nt_par, `LKB_DETECT_PE.s_op_chain,
+              `LKB_DETECT_PE.fix_word, `LKB_DETECT_PE.fix_par);
       $fwrite(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h ", `LKB_DETECT_PE.m_link_valid,
               `LKB_DETECT_PE.m_link_first, `LKB_DETECT_PE.m_link_sum, `LKB_DETECT_PE.m_link_carry,
               `LKB_DETECT_PE.m_link_sum_par, `LKB_DETECT_PE.m_link_carry_par,
