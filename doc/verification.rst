@@ -1257,10 +1257,6 @@ not built yet, or a weakness found by a probe or by reasoning.
   on the PE before its local checks were added, and its result is given
   there. The top level is not laid out, and hold is checked only in the PE's
   layout.
-- The PE's detection trace records the new ``s_op_chain`` input, but the
-  harness does not yet count the new alarm outputs ``err_op`` and
-  ``err_fix_in`` (``dv/detect/pe.json``), so a fault that only they report
-  counts as missed and the PE's figure is a lower bound.
 - The recovery campaign (``make campaign-recovery``), the detection run of
   lkb_fadd (``make detect-fadd``) and ``make synth`` at full size have not
   been run on the merged RTL, so their figures are those of the RTL before

@@ -46,6 +46,8 @@ module lkb_detect_pe_rec (
           "# out err_csa 1\n# out err_reg 1\n# out err_qadd 1\n# out err_pass 1\n# out err_ctl 1");
       $fdisplay(fd, "# out err_fix 1\n# out err_word %0d\n# out err_iter %0d\n# out busy 1",
                 `LKB_WIDX_W, `LKB_ITER_W);
+      $fdisplay(fd,
+                "# out m_op_chain 1\n# out err_op 1\n# out err_op_chain 1\n# out err_fix_in 1");
       $fdisplay(fd, "# mark op_commit");
     end
   end
@@ -70,12 +72,14 @@ module lkb_detect_pe_rec (
               `LKB_DETECT_PE.m_op_valid, `LKB_DETECT_PE.m_op_b, `LKB_DETECT_PE.m_op_b_par,
               `LKB_DETECT_PE.m_op_nt, `LKB_DETECT_PE.m_op_nt_par, `LKB_DETECT_PE.emit_valid,
               `LKB_DETECT_PE.emit_word);
-      $fwrite(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n", `LKB_DETECT_PE.emit_par,
-              `LKB_DETECT_PE.q_valid, `LKB_DETECT_PE.q_data, `LKB_DETECT_PE.qf_valid,
-              `LKB_DETECT_PE.qf_data, `LKB_DETECT_PE.err_csa, `LKB_DETECT_PE.err_reg,
-              `LKB_DETECT_PE.err_qadd, `LKB_DETECT_PE.err_pass, `LKB_DETECT_PE.err_ctl,
-              `LKB_DETECT_PE.err_fix, `LKB_DETECT_PE.err_word, `LKB_DETECT_PE.err_iter,
-              `LKB_DETECT_PE.busy, lkb_tb_top.dut.op_commit);
+      $fwrite(fd, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h\n",
+              `LKB_DETECT_PE.emit_par, `LKB_DETECT_PE.q_valid, `LKB_DETECT_PE.q_data,
+              `LKB_DETECT_PE.qf_valid, `LKB_DETECT_PE.qf_data, `LKB_DETECT_PE.err_csa,
+              `LKB_DETECT_PE.err_reg, `LKB_DETECT_PE.err_qadd, `LKB_DETECT_PE.err_pass,
+              `LKB_DETECT_PE.err_ctl, `LKB_DETECT_PE.err_fix, `LKB_DETECT_PE.err_word,
+              `LKB_DETECT_PE.err_iter, `LKB_DETECT_PE.busy, `LKB_DETECT_PE.m_op_chain,
+              `LKB_DETECT_PE.err_op, `LKB_DETECT_PE.err_op_chain, `LKB_DETECT_PE.err_fix_in,
+              lkb_tb_top.dut.op_commit);
     end
   end
 
