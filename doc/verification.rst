@@ -91,8 +91,14 @@ testbenches of 8 to 25 MB each, about 75 CPU-minutes from an empty cache,
 and stay in CI with their shares. Adding the items up, a cold run took about
 195 CPU-minutes before this change and takes about 170 after it, so on eight
 cores we expect about 22 to 25 minutes, which misses the fifteen we aimed at,
-mostly because of the mutant rebuilds. This figure is an estimate and was not
-measured: ``make ci`` was not run on this change. On two cores ``make ci``
+mostly because of the mutant rebuilds. One cold ``.ci/run`` from a clean
+clone was then run on eight cores, sharing them with a full-size datapath
+build for part of the time. It had run lint, elab, every test and 22 of the
+30 mutant rows when it stopped after 32 minutes on the PE's detection sample,
+whose trace lacked the PE's new ports. With the trace fixed, the rest
+(``detect-sample-pe``, the other 8 mutant rows and the campaign sample) was
+run in the same build folder and passed, so a whole run in one piece has not
+been timed. On two cores ``make ci``
 runs two jobs at a time, and the chains are far shorter than the whole, so the
 time is about the total CPU time over two: about 85 minutes, under the
 120-minute limit of CI, but with less margin than we would like.
@@ -1344,11 +1350,12 @@ not built yet, or a weakness found by a probe or by reasoning.
   ``make coverage-ci`` has not been run on the merged RTL, so its report will
   print ``NO REASON RECORDED`` for points that moved until the reasons are
   refreshed from a new run.
-- A cold CI run is estimated at 22 to 25 minutes on eight cores and about 85
-  on two (see "CI time"), over the fifteen minutes aimed at on eight. Each of
-  the 30 drawn mutant rows rebuilds its unit's testbench almost whole, about
-  75 CPU-minutes in all from an empty cache. ``make ci`` itself was not run
-  after the change.
+- A cold CI run takes more than the fifteen minutes aimed at on eight cores:
+  one stopped run had taken 32 minutes before its last items, and the
+  estimate for two cores is about 85 minutes (see "CI time"). Each of the 30
+  drawn mutant rows rebuilds its unit's testbench almost whole, about 75
+  CPU-minutes in all from an empty cache. ``formal-ci`` and ``coverage-ci``
+  are therefore not part of ``make ci`` yet.
 - Checker mutant rows 62, 63 and 64 survive ``test-seq``: with the compare of
   the prepared descriptor, the copies of the step counters or the microcode
   twin of lkb_seq turned off, every case still passes, so that test cannot
