@@ -6,8 +6,8 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 export ADDITIONAL_LEFS =
 export ADDITIONAL_LIBS =
 
-export CORE_UTILIZATION = 45
-export PLACE_DENSITY = 0.62
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.58
 
 # Repair to a small margin at both corners, so that the slack after routing
 # does not start at exactly zero
