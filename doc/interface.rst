@@ -61,13 +61,16 @@ Offsets are byte offsets on the AXI4-Lite port. Every register is 32 bits
 wide. A write must have all four strobes set. A write with a partial strobe,
 a write to a read-only register, and any access to an unmapped offset are
 answered with SLVERR, change nothing, and a read of them returns zero.
+The register header ``sw/lkb_pka_regs.h`` gives the offsets, fields and codes
+of this page and the host bank map as C macros, and ``make test-regmap``
+checks it against this page, the RTL's defines and the registers on the bus.
 
 =====  ==============  ======  ===========  ==================================================
 Off    Name            Access  Reset        Fields
 =====  ==============  ======  ===========  ==================================================
 0x00   ID              RO      0x4C4B4101   Block identifier
 0x04   CTRL            WO      0            [0] ZEROIZE: writing 1 starts a zeroize
-0x08   STATUS          RO      see fields   [0] BUSY, a job is running; [1] SWEEP, the sweep
+0x08   STATUS          RO      0x2          [0] BUSY, a job is running; [1] SWEEP, the sweep
                                             runs (1 in the first cycle after reset); [2]
                                             LOCKED; [7:4] JQ_LEVEL, queued jobs (0 to 8);
                                             [11:8] CQ_LEVEL, completion entries (0 to 8);
@@ -78,9 +81,10 @@ Off    Name            Access  Reset        Fields
                                             (read-only, writes ignored); [1] LOCK: set when
                                             the engine locks, write 1 to clear
 0x14   FLUSH           RW      0            [3:0] DISCARDED, queued jobs discarded by the last
-                                            zeroize or lock; [4] RUNNING, a job was running
-                                            when the flush happened; [31] VALID. Writing 1 to bit 31 clears
-                                            the register.
+                                            zeroize or lock (read-only); [4] RUNNING, a job
+                                            was running when the flush happened (read-only);
+                                            [31] VALID: set by a flush, write 1 to clear the
+                                            whole register
 0x20   JOB_DESC0       RW      0            [3:0] OPCODE; [4] KEY_SLOT; [6:5] IO_SLOT;
                                             [31:16] TAG
 0x24   JOB_DESC1       RW      0            [12:0] NBITS

@@ -66,6 +66,7 @@ package lkb_tb_pkg;
 `endif
   `include "lkb_scoreboard.svh"
   `include "lkb_env.svh"
+  `include "lkb_regmap_test.svh"
   `include "lkb_tests.svh"
   `include "lkb_fault_tests.svh"
   `include "lkb_perf_tests.svh"

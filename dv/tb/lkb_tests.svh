@@ -1116,6 +1116,12 @@ class lkb_tests;
     case (name)
       "model": test_model();
       "regs": test_regs();
+      "regmap": begin
+        lkb_regmap_test regmap = new(env);
+        string path = "regmap.txt";
+        void'($value$plusargs("REGMAP=%s", path));
+        regmap.run(path);
+      end
       "crt": test_crt(reduced, 0);
       "crt_blind": test_crt(reduced, 64);
       "lengths": test_lengths();
