@@ -6,8 +6,10 @@ in it. They worked concrete cases through the plan (operations meeting on the
 same state, full queues, errors and resets in mid-operation) and recomputed
 its budgets. A second reading of the plan against the requirements added the
 cases R1 to R5. Each row gives the failing case, its severity, the fix and the
-test or run that covers it. "Not yet run" means the test exists in the test
-plan but has not been run on the design.
+test or run that covers it, by its make target and, where the target runs
+its tests by name, the test's name. A row that no test covers says so, and is
+listed in the known issues of ``verification.rst``. ``make test-review``
+checks that every name in the last column exists.
 
 Architecture review
 -------------------
@@ -29,22 +31,22 @@ Architecture review
      - Resolve from the upstream link, one product stage with both arrays and
        the whole carry-save tree, and an accumulate stage whose register is the
        link.
-     - ``test-datapath`` (quotient loop check: PE k+2 resolves exactly four
-       cycles after PE k); ``make synth-pe`` for the stage timing.
+     - ``test-datapath`` ``qloop`` (PE k+2 resolves exactly four cycles after
+       PE k); ``make synth-pe`` for the stage timing.
    * - 2
      - To-Montgomery with R^2 mod N as B read from MD while MD also streams Ñ
        and N asks three words per cycle of a two-word bank.
      - High
      - MD carries modulus streams only. R mod N and R^2 mod N live in TB.
        Every stream counts against its bank's budget.
-     - Bound bank-budget assertion in lkb_opmem's checker, active in every test
-       that includes lkb_opmem (``test-opmem``, ``test-top``).
+     - The bank-budget assertion ``a_bank_budget`` of ``lkb_opmem_chk``, bound
+       in every test of ``test-opmem`` and ``test-top``.
    * - 3
      - An RSA-2048 CRT signature with dp and dq blinded by 64 bits takes about
        370,000 cycles with one multiplication in flight, over the 360,000 limit.
      - High
      - The p and q chains run two multiplications in flight.
-     - ``test-top-perf`` (RSA-2048 and RSA-4096 with blinded exponents,
+     - ``test-top-perf`` ``rsa2048`` and ``rsa4096`` (blinded exponents,
        cycle counts against the limits).
    * - 4
      - A 1,056-bit key has 17-word primes, setup assumed the top bit of a prime
@@ -52,8 +54,9 @@ Architecture review
      - Medium
      - The descriptor gives the bit lengths of N, p and q. Contexts start at
        one word and setup starts from 2^(bitlen-1).
-     - ``test-top`` (1,056- and 2,080-bit RSA_CRT jobs, one-word primes in the
-       reduced build). The formal cover is not built yet.
+     - ``test-top-perf`` ``crt_full`` (1,024-, 1,056- and 2,080-bit RSA_CRT
+       jobs); ``test-top`` ``crt`` (one-word primes in the reduced build). The
+       formal cover is not built.
    * - 5
      - A flipped bank or address select makes release copy p or m_p into the
        output slot with success status. A flipped window index multiplies by the
@@ -74,7 +77,8 @@ Architecture review
      - High
      - Per-pass residue check in every PE names it. Ring buffer, feed and fix
        bus alarms have their own sources and never retire.
-     - ``test-datapath`` (forced partial-product fault names its PE);
+     - ``test-datapath`` ``fault_pp`` (forced partial-product fault names its
+       PE);
        ``test-top-fault``: ``retire``, ``retire_second`` and ``fixbus``.
    * - 7
      - Zeroize during a job left it and eight queued jobs running on zeroed
@@ -83,8 +87,10 @@ Architecture review
      - Zeroize and lock stop the sequencer and cancel the running and queued
        jobs with a status that is not an abort. The sweep owns every port and
        submission is refused until it ends.
-     - ``test-regs`` and ``test-opmem`` (access in the first cycle after reset
-       and after the sweep); ``test-top`` (zeroize with a full queue).
+     - ``test-regs`` ``first_cycle_after_reset`` and ``submit_at_sweep_end``;
+       ``test-opmem`` ``reset`` and ``sweep`` (access in the first cycle after
+       reset and after the sweep); ``test-top`` ``zeroize`` (zeroize with a
+       full queue).
    * - 8
      - A fault that the concurrent checks miss gives verification failures
        that never count toward the lock. A double-bit error in release left half
@@ -101,8 +107,8 @@ Architecture review
        while the completion queue holds eight.
      - Medium
      - A job starts only when a completion entry is free for it.
-     - ``test-regs`` and ``test-top`` (full job queue with no completion read,
-       then reads).
+     - ``test-regs`` ``job_queue_full`` and ``cq_full``; ``test-top``
+       ``queue`` (full job queue with no completion read, then reads).
    * - 10
      - 2,000 RSA-2048 jobs of about 300,000 cycles cannot run in the CI budget.
      - Medium
@@ -119,7 +125,8 @@ Architecture review
      - Medium
      - The layout build keeps the real macros with two PEs, or goes unit by
        unit from one configuration.
-     - Not built yet.
+     - No test. The layout is run on one PE alone (``make pnr``), which holds
+       no SRAM, so no layout times the SRAM path.
 
 Second reading
 --------------
@@ -168,7 +175,8 @@ Second reading
      - High
      - The output slot is cleared by lkb_opmem's slot-clear writer, outside
        lkb_fadd and the retry path.
-     - ``test-opmem`` (slot-clear writer); ``test-top-fault`` ``r4_fadd`` (one
+     - ``test-opmem`` ``clear`` (slot-clear writer); ``test-top-fault``
+       ``r4_fadd`` (one
        FAULT completion, the abort counter rises by one).
    * - R5
      - One flipped bit in a stored slot tag fails every retry of every
@@ -201,14 +209,15 @@ came with a failing case, and each fix has its test.
        starts once the first has left slot 0, and the sequencer issues an MM
        of either chain while the other chain's MM is in flight.
      - ``test-datapath-full`` ``inflight``; ``test-top`` ``rsa2048`` and
-       ``test-top-perf`` against the limits.
+       ``test-top-perf`` ``rsa2048`` and ``rsa4096`` against the limits.
    * - L2
      - The sequencer spent an extra cycle on control steps, read exponent rows
        in line and set up the N context of RSA_CRT in full.
      - Medium
      - Look-ahead issue one cycle after a commit, exponent rows read in the
        background, and R^2 mod N joined from the prime contexts by Garner.
-     - ``test-seq`` (issue gap checked after every commit); ``test-top``.
+     - ``test-seq`` (issue gap checked after every commit); ``test-top``
+       ``rsa2048`` (cycle count against its limit).
    * - L3
      - A retired PE passed its words on through a mux, so words crossed
        several PEs in one cycle (-6,505 ps at 480 MHz), and a ring of two
@@ -252,7 +261,7 @@ came with a failing case, and each fix has its test.
      - High
      - The residue of the words at the SECDED encoder is checked against the
        result's residue before commit, so the producing operation is retried.
-     - ``test-top-fault`` ``wrpath_flip``; ``test-opmem``.
+     - ``test-top-fault`` ``wrpath_flip``; ``test-opmem`` ``wres``.
    * - L8
      - The valid bits of the slot tags had no code, so one flip failed every
        retry of a read of that slot.
@@ -354,9 +363,10 @@ worked through the RTL, and each row gives the outcome.
      - ``test-fmgr`` (sequencer alarm); ``test-seq`` ``retry-one`` for the
        re-issue itself; ``test-top-retry`` ``retry_rollback`` (a sequencer
        alarm a cycle before, at and a cycle after the retry of one chain);
-       ``make formal`` release gating, whose harness leaves ``retry_one``,
-       the commits and the alarm timing free, so every release in these
-       cases follows a passed compare
+       ``make formal`` ``open_verified`` and ``open_no_fail`` (release
+       gating), whose harness leaves the retry of one chain, the commits and
+       the alarm timing free, so every release in these cases follows a
+       passed compare
    * - C6
      - A PE between passes forwards operand words of either chain and names
        the chain of its last pass. A parity alarm there named chain 0 for a
@@ -386,7 +396,7 @@ worked through the RTL, and each row gives the outcome.
        4,095 cycles falls back to the full flush.
      - None
      - None needed.
-     - By reasoning
+     - No test, by reasoning only.
    * - C9
      - The dropped operation writes its D slot. No operation in flight reads
        it (the join rule of lkb_seq), its tag is not written because it does
@@ -523,7 +533,7 @@ looked for results that leave the unit before the compare has seen them.
      - None
      - None needed. The margin is asserted at every commit (H3).
      - ``make detect-fadd``; ``test-fadd-smoke`` (stuck bits in one copy);
-       ``lkb_fadd_commit_chk`` in every top-level test
+       ``lkb_fadd_commit_chk`` in every test of ``test-top``
    * - L2
      - A flip of the destination bank or row in the main copy sends a write
        to another slot before the compare alarm. The retry writes the right
@@ -549,7 +559,7 @@ looked for results that leave the unit before the compare has seen them.
        tags, and the written result by lkb_resid's write-path residue.
      - Low
      - None: the checks outside the unit cover these nets.
-     - By reasoning
+     - No test, by reasoning only.
 
 Review of the retirement rule, the error log and the row of e
 -------------------------------------------------------------
@@ -632,7 +642,7 @@ compare.
        passed, and is dropped otherwise. The retry writes the destination
        again.
      - ``test-top-retry`` ``retry_dst_bank`` and ``retry_dst_bank_exp``;
-       ``lkb_fadd_hold_chk`` in every test that has lkb_fadd
+       ``lkb_fadd_hold_chk`` in every test of ``test-top``
    * - H2
      - A flip in the hold register itself comes after the compare. A wrong
        request, bank, row or side would send the write astray unseen.
@@ -649,8 +659,8 @@ compare.
        written rows keep their distance to the last write. The commit comes
        four cycles after that compare, and an assertion requires at least
        two.
-     - ``lkb_fadd_commit_chk``, ``lkb_fadd_hold_chk``; ``test-resid-smoke``,
-       ``test-datapath-reduced``, ``test-top``
+     - ``lkb_fadd_commit_chk`` and ``lkb_fadd_hold_chk`` in every test of
+       ``test-datapath-reduced`` and ``test-top``; ``test-resid-smoke``
    * - H4
      - A dropped write whose row has zero residue leaves lkb_resid's end
        check passing.
@@ -665,8 +675,8 @@ compare.
      - Low
      - None needed. The placement rules hold per operation and bank, and a
        reader of the result is issued only after the commit.
-     - Bank-budget assertion of lkb_opmem in every top-level test;
-       ``test-top``, ``test-top-fault``, ``test-top-retry``
+     - ``a_bank_budget`` of ``lkb_opmem_chk`` in every test of ``test-top``,
+       ``test-top-fault`` and ``test-top-retry``
 
 
 Review of the PE-local checks
@@ -819,5 +829,5 @@ were worked through the RTL before they landed.
        connected by name. The PEs, bypasses and schedules keep their paths.
        ``lkb_mmring`` is kept in synthesis, because its head flops copy flops
        of the schedules.
-     - ``make lint``; ``test-datapath-reduced`` and ``-full``;
-       ``test-top-fault`` and ``test-top-retry``
+     - ``make lint``; every test of ``test-datapath-reduced``,
+       ``test-datapath-full``, ``test-top-fault`` and ``test-top-retry``

@@ -197,6 +197,28 @@ Target                         Contents
                                and 140 soak runs with one random flip or stuck bit
                                each on fixed seeds, every run ending correct or
                                in FAULT or VERIFY with nothing released.
+``test-regmap``                ``sw/lkb_pka_regs.h`` against the register tables,
+                               the error log, status, source, action and opcode
+                               codes and the host bank map of ``interface.rst``
+                               and against ``rtl/lkb_defs.vh``, both ways
+                               (``scripts/regmap_check.py``, which evaluates the
+                               header by compiling a program against it). Then
+                               the top-level test ``regmap`` takes the header's
+                               offsets and masks from that script and checks
+                               through the AXI4-Lite agent, in the reduced build:
+                               every reset value during and after the sweep,
+                               SLVERR at all 256 byte offsets outside the map,
+                               every read-only register refusing a write, zero
+                               from every write-only register, every bit of
+                               every read-write register and partial strobes,
+                               and the fields of CQ_HEAD0, STATUS, INT_STATUS,
+                               CTRL, FLUSH and the error log as an invalid job
+                               completes and a zeroize runs.
+``test-review``                Every name in the last column of
+                               ``design_review.rst`` is a make target, a test of
+                               the target named before it, or a checker or
+                               assertion, and every row without a test is in
+                               the known issues (``scripts/review_check.py``).
 ``campaign-recovery-sample``   The recovery campaign's CI sample: 40 flips, 10 per
                                group, in one 512-bit RSA_CRT job of the reduced
                                build, each run forked from the fault-free job at
@@ -1364,6 +1386,11 @@ not built yet, or a weakness found by a probe or by reasoning.
   for other registers) has not been written or tried yet.
 - Checker mutant rows 37 to 43, 45 to 50, 56 and 66 were not run on this
   change and are listed as not run in ``dv/mutants/mutants.tsv``.
+- Design review rows without a test: 11 (no layout times the SRAM path,
+  because only one PE is laid out), C8 (the 4,095-cycle fallback for a
+  dropped operation that never ends, by reasoning) and L4 of the review of
+  the lockstep copy (a stuck input net ahead of both copies of lkb_fadd,
+  left to the checks outside the unit, by reasoning).
 - ``make gate-top`` fails. From X, the reduced top-level netlist leaves
   reset with ``alarm_reg`` of lkb_mmarray and the commit slot and stream
   stage registers of lkb_resid at X, and after the sweep the AXI4 window's
