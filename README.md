@@ -8,52 +8,43 @@ arithmetic path carries concurrent error detection, failed operations are
 retried, and a CRT signature is verified before the host can read it. The RTL
 is Verilog-2005 for ASAP7 at 480 MHz.
 
+## Block diagram
+
 ```
- AXI4-Lite --+                      +----------- lkb_fmgr <-- alarms from every unit
- AXI4 64b ---+ lkb_regs -- job --> lkb_seq -- op/commit --+--> lkb_mmarray --CS words--> lkb_fadd --> bank write
- irq <-------+    |                    |                  |        ^  | q, qf                 |
-                  +-- host port --> lkb_opmem <-----------+--------+  +------> lkb_resid <----+
+             +------------+   job    +------------+  op, commit  +--------------------------+
+AXI4-Lite -->|            |--------->|            |------------->|  lkb_mmarray             |
+AXI4 64b --->|  lkb_regs  |          |  lkb_seq   |              |  32 PEs in a ring        |
+irq <--------|            |<---------|            |              |                          |
+             +------------+  record  +------------+              +--------------------------+
+                   |                       ^                       ^        |           |
+                   | host port             | exponent rows         |        | CS        | q, qf
+                   v                       |              operands |        v           v
+             +--------------------------------------------------------+ +----------+ +-----------+
+             |  lkb_opmem: seven banks of SRAM with SECDED,           | | lkb_fadd | | lkb_resid |
+             |  engine and host ports, zeroize sweep                  |<| 2 copies | | residues, |
+             |                                                        | |          | | slot tags |
+             +--------------------------------------------------------+ +----------+ +-----------+
+                                                          result writes
+
+lkb_fmgr takes the alarms of every unit and decides retry, PE retirement, abort and lock.
 ```
 
-## Layout
-
-| Folder | Contents |
+| Unit | Job |
 |---|---|
-| `rtl/` | RTL, file lists `lkb_full.f`, `lkb_reduced.f`, `lkb_formal.f`, bound checkers in `rtl/checkers/`, the SRAM simulation model in `rtl/models/` |
-| `dv/` | Top-level testbench (`dv/tb/`), unit testbenches (`dv/unit/`), SymbiYosys harnesses (`dv/formal/`), gate-level testbenches (`dv/gate/`), generated keys and cases (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
-| `doc/` | `interface.rst` (ports and registers), `design.rst` (units and algorithm), `design_review.rst`, `verification.rst` |
-| `sw/` | `lkb_pka_regs.h`, the register header for software |
-| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `lkb_regs` | AXI4-Lite registers, job and completion queues, interrupt, AXI4 window onto the host bank |
+| `lkb_seq` | Job sequencer: setup, window precompute, exponentiation, CRT, verification, release |
+| `lkb_mmarray` | PE ring, operand feed, ring buffer, fix pass, product mode, bypass of retired PEs |
+| `lkb_fadd` | Word-serial adder that resolves the array's carry-save result and runs every vector operation, in two copies compared every cycle |
+| `lkb_resid` | Residues modulo 2^16-1, slot tags and the end check of every operation |
+| `lkb_opmem` | Seven banks of SRAM macros with SECDED, slot clear, zeroize sweep, ECC counters |
+| `lkb_fmgr` | Alarm collection, retry policy, PE retirement, abort, lock, error log |
 
-## Builds
+`doc/design.rst` describes the units and the algorithm, and
+`doc/interface.rst` everything seen at the ports and registers.
 
-| Build | PEs | MAX_WORDS | Use |
-|---|---|---|---|
-| full | 32 | 128 | The product, synthesis, target workloads |
-| reduced | 4 | 16 | Random regression |
-| formal | 2 | 2 | Lint, elaboration and the release-gating checks of `make formal` |
+## Features
 
-## Testing
-
-The test command is
-
-```
-make ci
-```
-
-which runs `make lint`, `make elab`, `make test` and `make mutants` side by
-side. It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
-the `cryptography`, `kyupy` and `numba` packages, OpenSSL's libcrypto headers
-(`libssl-dev`), ccache, and the OpenROAD flow scripts with the ASAP7 platform
-in `$FLOW_HOME`, because the detection sample synthesizes one PE, and
-lkb_fadd with the units that check it.
-`.ci/run` installs the packages and then runs it. The full-size datapath
-test (`make test-datapath-full`) and the mutants that silence each checker
-(`make mutants-checkers`) run outside CI.
-
-## Features and status
-
-Working and tested at the top level:
+These work and are tested at the top level:
 
 - MONTMUL, MODEXP with a fixed 4-bit window and exponents up to 64 bits past
   the modulus, and RSA_CRT with Garner recombination and verification with the
@@ -73,9 +64,9 @@ Working and tested at the top level:
   vector result, a residue check of every written word at the SECDED encoder,
   slot tags on every read stream, two copies of lkb_fadd in lockstep with
   every output compared and every write held until the compare has passed,
-  SECDED on every word and on the job state, and a
-  sequencer with complemented copies of its counters, step frame and flight
-  records, checkpoints and rollback.
+  SECDED on every word and on the job state, and a sequencer with
+  complemented copies of its counters, step frame and flight records,
+  checkpoints and rollback.
 - Retry, PE retirement (a PE named by the first alarms of an operation and
   of its first retry is retired, whatever the word), abort, the abort
   threshold and lock, zeroize with cancel, and the 16-entry error log, which
@@ -86,75 +77,105 @@ Working and tested at the top level:
 - Registered copies of the retirement mask at the array and at the
   registers, each checked against a complemented twin.
 - AXI4-Lite registers with job and completion queues and the interrupt, and
-  the AXI4 window onto HB with its access rules. `sw/lkb_pka_regs.h` is the
-  register header.
+  the AXI4 window onto the host bank with its access rules.
+  `sw/lkb_pka_regs.h` is the register header for software, and
+  `make test-regmap` checks it against `doc/interface.rst`, the RTL's
+  defines and the registers as the bus shows them.
 - Synthesis keeps every duplicate and checker, and `make synth` checks the
   netlist for them.
 
-Fault campaigns, outside CI with a small sample of each in CI:
-
-- `make campaign-recovery` flips 2,000 single bits of array, accumulator,
-  residue and sequencer state during RSA-2048 jobs, each run forked from the
-  fault-free simulation at its flip. Its last run, on the RTL before the
-  changes listed under Measured results, classified all 2,000: 339 of the
-  342 alarmed runs recovered, three ended in FAULT, and none released a
-  wrong output or hung.
-- `make detect` measures stuck-at detection coverage of one synthesized PE,
-  and of lkb_fadd together with the units that check its results, with
-  kyupy. Both meet the 99% target on random samples of their faults, and
-  neither whole fault list has been run on the current RTL
-  (`doc/verification.rst`).
-
-`make coverage-ci` measures line coverage of every RTL module and the
-functional coverage bins at the reduced size, with every uncovered line and
-every hole listed in `doc/verification.rst`. Its one run was on the RTL
-before the latest changes, and the full-size merge, `make coverage`, is
-defined but has not been run yet.
-
-`make pnr` lays out one PE as a block on ASAP7 at 480 MHz, with setup at
-the slow and hold at the fast corner. Its one run has not produced a routed
-result, and the top level (about 2.2 million cells) is too large to lay out
-on these machines (`doc/synthesis.rst`).
-
-`make gate` simulates the netlists of one PE and of the reduced top level
-from X in Icarus. The PE gives the RTL's outputs on every compared cycle of
-four datapath tests. The top level fails: control flops and the AXI4
-window's READY outputs go X, so no job runs (`doc/verification.rst`).
-
-SymbiYosys proves the job queue, release gating without a depth bound
-(the retry of one chain included), the checker lemmas of the PE trees and
-the residue arithmetic, and one mutant's equivalence (`make formal`, outside
-CI). `make formal-ci` runs the release gating and the faster lemmas and is
-not yet part of `make ci`. The composition of the lemmas into the end check
-is argued in `doc/verification.rst`, not proved.
-
 ## Measured results
 
-| Figure | Measured | Limit | Make target |
+Each figure was measured by the make target in its row, on the RTL named in
+the last column. The limits are the specification's, and
+`doc/verification.rst` describes each run.
+
+| Figure | Measured | Limit | Make target | Measured on |
+|---|---|---|---|---|
+| 2,048-bit multiplication, issue to commit | 229 cycles | 260 | `make test-top` | current RTL |
+| RSA-2048 CRT signature with verification, dp and dq blinded by 64 bits | 324,742 cycles | 360,000 | `make test-top` | current RTL |
+| RSA-4096 CRT signature, blinded likewise | 1,178,165 cycles | 1,450,000 | `make test-top-perf` | RTL before the held write |
+| 2,048-bit multiplication, one PE retired | 234 cycles | 520 | `make test-top-perf` | RTL before the held write |
+| RSA-2048 CRT signature, one PE retired | 335,427 cycles | 720,000 | `make test-top-perf` | RTL before the held write |
+| RSA-4096 CRT signature, one PE retired | 1,210,619 cycles | 2,900,000 | `make test-top-perf` | RTL before the held write |
+| Retry of one chain of a pair after a PE alarm, s = 32 and s = 64 | 128 and 230 cycles | 227 and 329 (one multiplication, 127 and 229 cycles, plus 100) | `make test-datapath-full` | current RTL |
+| Retry of one chain after a ring buffer, feed, fix bus, result word, tag or ECC alarm, s = 32 and s = 64 | at most 129 and 231 cycles | 227 and 329 | `make test-datapath-full` | current RTL |
+| Retry of both multiplications after a full flush, s = 32 and s = 64 | 143 and 235 cycles | 227 and 329 | `make test-datapath-full` | current RTL |
+| Transient recovery of alarmed runs, RSA-2048, 2,000 flips | 339 of 342 (99.1%) | 95% | `make campaign-recovery` | RTL before the held write |
+| Retry cost in the recovery campaign, worst run | 210 cycles | 226 | `make campaign-recovery` | RTL before the held write |
+| Stuck-at detection coverage, one PE (random sample of 49,110 of 311,458 faults, the whole-list run did not finish) | 99.95% | 99% | `make detect-pe` | current RTL |
+| Stuck-at detection coverage, lkb_fadd with its downstream checks (sample of 24,570 faults) | 100.00% | 99% | `make detect-fadd` | RTL before the held write |
+| Line coverage at the reduced size, all modules together (four modules are under 90%) | 95.7% (1,352 of 1,413 lines) | 90% | `make coverage-ci` | RTL before the held write |
+| Coverage points on blocks and branch arms at the reduced size | 97.2% (665 of 684) | 90% | `make coverage-ci` | RTL before the held write |
+| Mutant rows of 30 that are killed | 29, and one waived | every row killed or waived, at most two waived | `make mutants` | current RTL |
+| Release-gating properties of lkb_seq proved without a depth bound | 6 of 6 | all | `make formal` | current RTL |
+| Checker soundness lemmas proved | 19 of 21 (two not finished) | all | `make formal` | current RTL |
+| One PE alone, worst slack at 480 MHz, slow corner, before placement | +172.6 ps | 0 | `make synth-pe` | current RTL |
+| lkb_fadd alone, worst slack at 480 MHz | +288.5 ps | 0 | `make synth-fadd` | current RTL |
+| Reduced top level (4 PEs), worst slack at 480 MHz | +215.9 ps | 0 | `make synth-reduced` | current RTL |
+| Whole design, worst slack at 480 MHz | +88.7 ps | 0 | `make synth` | RTL before the held write |
+| Whole design, cells | 2,189,729 | | `make synth` | RTL before the held write |
+| Layout of one PE: routed, no DRC violation, no negative setup or hold slack | not finished, no routed result | routed, clean | `make pnr` | PE before its local checks |
+| Netlist of one PE from X against the RTL, four datapath tests | same outputs on every compared cycle | same | `make gate-pe` | current RTL |
+| Netlist of the reduced top level from X: known control outputs after reset, one top-level job | fails, READY outputs go X | passes | `make gate-top` | current RTL |
+| Cold CI run from a clean clone, eight cores | 33 minutes | 30 minutes (aim) | `make ci` | current RTL |
+
+The RTL before the held write of lkb_fadd also lacks the PE-local checks, the
+retirement rule, the mask copies and the chain bit of forwarded words. The
+held write adds one cycle to every operation.
+
+## Open issues
+
+The known issues of `doc/verification.rst` list every test that fails,
+every missed target and every weakness found by reasoning. The main open
+items are these:
+
+- `make gate-top` fails, and `make pnr` has not produced a routed PE. The
+  top level (about 2.2 million cells) is too large to lay out on these
+  machines, so only the PE is laid out, as a block.
+- Two checker lemmas and the reachability of a failed verification are
+  undecided, so `make formal` fails. `make formal-ci` and
+  `make coverage-ci` are not yet part of `make ci`.
+- The recovery campaign, the whole fault lists of `make detect` and
+  `make synth` have not been run on the current RTL.
+- Three rows of `doc/design_review.rst` have no test.
+
+## Layout
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | RTL, file lists `lkb_full.f`, `lkb_reduced.f`, `lkb_formal.f`, bound checkers in `rtl/checkers/`, the SRAM simulation model in `rtl/models/` |
+| `dv/` | Top-level testbench (`dv/tb/`), unit testbenches (`dv/unit/`), SymbiYosys harnesses (`dv/formal/`), gate-level testbenches (`dv/gate/`), generated keys and cases (`dv/tests/cases/`), mutant table (`dv/mutants/`) |
+| `doc/` | `interface.rst` (ports and registers), `design.rst` (units and algorithm), `design_review.rst`, `verification.rst`, `synthesis.rst` |
+| `sw/` | `lkb_pka_regs.h`, the register header for software |
+| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `scripts/` | Scripts that drive the tools and check their reports |
+
+## Builds
+
+| Build | PEs | MAX_WORDS | Use |
 |---|---|---|---|
-| 2,048-bit multiplication, issue to commit | 229 cycles | 260 | `make test-top` |
-| RSA-2048 CRT signature with verification, dp and dq blinded by 64 bits | 324,742 cycles | 360,000 | `make test-top` |
-| RSA-4096 CRT signature, blinded likewise | 1,178,165 cycles | 1,450,000 | `make test-top-perf` |
-| 2,048-bit multiplication, one PE retired | 234 cycles | 520 | `make test-top-perf` |
-| RSA-2048 CRT signature, one PE retired | 335,427 cycles | 720,000 | `make test-top-perf` |
-| RSA-4096 CRT signature, one PE retired | 1,210,619 cycles | 2,900,000 | `make test-top-perf` |
-| Retry of one chain of a pair after a PE alarm, s = 32 and s = 64 | 128 and 230 cycles | 227 and 329 (one multiplication, 127 and 229 cycles, plus 100) | `make test-datapath-full` |
-| Retry of one chain after a ring buffer, feed, fix bus, result word, tag or ECC alarm, s = 32 and s = 64 | at most 129 and 231 cycles | 227 and 329 | `make test-datapath-full` |
-| Retry of both multiplications after a full flush, s = 32 and s = 64 | 143 and 235 cycles | 227 and 329 | `make test-datapath-full` |
-| Transient recovery after an alarm, RSA-2048, 2,000 flips | 339 of 342 (99.1%) | 95% | `make campaign-recovery` |
-| Retry cost in the recovery campaign, worst run | 210 cycles | 226 | `make campaign-recovery` |
-| Stuck-at detection coverage, one PE (random sample of 49,110 of 311,458 faults; the whole-list run did not finish) | 99.95% | 99% | `make detect-pe` |
-| Stuck-at detection coverage, lkb_fadd with its downstream checks (sample of 24,570 faults) | 100.00% | 99% | `make detect-fadd` |
-| One PE alone, worst slack at 480 MHz, slow corner, before placement | +172.6 ps | 0 | `make synth-pe` |
-| Reduced top level (4 PEs), worst slack at 480 MHz | +215.9 ps | 0 | `make synth-reduced` |
-| Whole design, worst slack at 480 MHz | +88.7 ps | 0 | `make synth` |
-| Whole design, cells | 2,189,729 | | `make synth` |
+| full | 32 | 128 | The product, synthesis, target workloads |
+| reduced | 4 | 16 | Random regression |
+| formal | 2 | 2 | Lint, elaboration and the proofs of `make formal` |
 
-The held write of lkb_fadd adds one cycle to every operation, and so to the
-retry limits. The figures of `test-top-perf`, `campaign-recovery`, `detect-fadd` and `synth` above were
-measured on the RTL before it and before the PE-local checks, the
-retirement rule, the mask copies and the chain bit of forwarded words, and
-have not been measured again.
+## Testing
 
-`doc/verification.rst` lists every test target and the known issues, and
-`doc/synthesis.rst` the timing paths and their fixes.
+The test command is
+
+```
+make ci
+```
+
+which runs `make lint`, `make elab`, `make test` and `make mutants` side by
+side. It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
+the `cryptography`, `kyupy` and `numba` packages, OpenSSL's libcrypto headers
+(`libssl-dev`), ccache, and the OpenROAD flow scripts with the ASAP7 platform
+in `$FLOW_HOME`, because the detection sample synthesizes one PE, and
+lkb_fadd with the units that check it. `.ci/run` installs the packages and
+then runs it. `make test` also checks the register header (`test-regmap`)
+and that every test named in `doc/design_review.rst` exists
+(`test-review`). The full-size datapath test (`make test-datapath-full`),
+the long top-level runs (`make test-top-perf`), the campaigns, the whole
+detection runs, the proofs, coverage, the layout and the gate-level check run
+outside CI, and `doc/verification.rst` lists every target.
