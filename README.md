@@ -103,26 +103,29 @@ the last column. The limits are the specification's, and
 | Retry of both multiplications after a full flush, s = 32 and s = 64 | 143 and 235 cycles | 227 and 329 | `make test-datapath-full` | current RTL |
 | Transient recovery of alarmed runs, RSA-2048, 2,000 flips | 339 of 342 (99.1%) | 95% | `make campaign-recovery` | RTL before the held write |
 | Retry cost in the recovery campaign, worst run | 210 cycles | 226 | `make campaign-recovery` | RTL before the held write |
-| Stuck-at detection coverage, one PE (random sample of 49,110 of 311,458 faults, the whole-list run did not finish) | 99.95% | 99% | `make detect-pe` | current RTL |
+| Stuck-at detection coverage, one PE (random sample of 49,110 of 311,458 faults, the whole-list run did not finish) | 99.95% | 99% | `make detect-pe` | PE before the fix input check |
 | Stuck-at detection coverage, lkb_fadd with its downstream checks (sample of 24,570 faults) | 100.00% | 99% | `make detect-fadd` | RTL before the held write |
 | Line coverage at the reduced size, all modules together (four modules are under 90%) | 95.7% (1,352 of 1,413 lines) | 90% | `make coverage-ci` | RTL before the held write |
 | Coverage points on blocks and branch arms at the reduced size | 97.2% (665 of 684) | 90% | `make coverage-ci` | RTL before the held write |
 | Mutant rows of 30 that are killed | 29, and one waived | every row killed or waived, at most two waived | `make mutants` | current RTL |
 | Release-gating properties of lkb_seq proved without a depth bound | 6 of 6 | all | `make formal` | current RTL |
 | Checker soundness lemmas proved | 19 of 21 (two not finished) | all | `make formal` | current RTL |
-| One PE alone, worst slack at 480 MHz, slow corner, before placement | +172.6 ps | 0 | `make synth-pe` | current RTL |
+| One PE alone, worst slack at 480 MHz, slow corner, before placement | +172.6 ps | 0 | `make synth-pe` | PE before the fix input check |
 | lkb_fadd alone, worst slack at 480 MHz | +288.5 ps | 0 | `make synth-fadd` | current RTL |
-| Reduced top level (4 PEs), worst slack at 480 MHz | +215.9 ps | 0 | `make synth-reduced` | current RTL |
+| Reduced top level (4 PEs), worst slack at 480 MHz | +215.9 ps | 0 | `make synth-reduced` | RTL before the PE-local checks |
 | Whole design, worst slack at 480 MHz | +88.7 ps | 0 | `make synth` | RTL before the held write |
 | Whole design, cells | 2,189,729 | | `make synth` | RTL before the held write |
 | Layout of one PE: routed, no DRC violation, no negative setup or hold slack | not finished, no routed result | routed, clean | `make pnr` | PE before its local checks |
-| Netlist of one PE from X against the RTL, four datapath tests | same outputs on every compared cycle | same | `make gate-pe` | current RTL |
-| Netlist of the reduced top level from X: known control outputs after reset, one top-level job | fails, READY outputs go X | passes | `make gate-top` | current RTL |
+| Netlist of one PE from X against the RTL, four datapath tests | same outputs on every compared cycle | same | `make gate-pe` | RTL before the PE-local checks |
+| Netlist of the reduced top level from X: known control outputs after reset, one top-level job | fails, READY outputs go X | passes | `make gate-top` | RTL before the PE-local checks |
 | Cold CI run from a clean clone, eight cores | 33 minutes | 30 minutes (aim) | `make ci` | current RTL |
 
 The RTL before the held write of lkb_fadd also lacks the PE-local checks, the
-retirement rule, the mask copies and the chain bit of forwarded words. The
-held write adds one cycle to every operation.
+retirement rule, the mask copies and the chain bit of forwarded words, and
+the held write adds one cycle to every operation. The RTL before the PE-local
+checks lacks the fix input check of every PE as well. The PE before the fix
+input check has its other local checks but not the chain bit of forwarded
+words or the check of its fix input register.
 
 ## Open issues
 
