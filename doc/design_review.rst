@@ -660,7 +660,8 @@ compare.
        four cycles after that compare, and an assertion requires at least
        two.
      - ``lkb_fadd_commit_chk`` and ``lkb_fadd_hold_chk`` in every test of
-       ``test-datapath-reduced`` and ``test-top``; ``test-resid-smoke``
+       ``test-top``, and ``lkb_fadd_hold_chk`` in every test of
+       ``test-datapath-reduced``; ``test-resid-smoke``
    * - H4
      - A dropped write whose row has zero residue leaves lkb_resid's end
        check passing.
