@@ -1227,6 +1227,20 @@ module tb_seq;
   logic [5:0] slot_bits;
   logic [6:0] state_bits;
 
+  logic [6:0] pc_bits;
+  logic [8:0] dbl_bits;
+  logic [3:0] tab_bits;
+  logic [10:0] win_bits;
+  logic [6:0] opnd_bits;
+  logic [2:0] len_bits;
+
+  task automatic wait_running();
+    while (!dut.running || dut.issue_go || dut.commit_go) begin
+      @(negedge clk);
+      #2;
+    end
+  endtask
+
   task automatic inject(int kind);
     inflight_flipped = dut.inflight_reg ^ 2'd1;
     case (kind)
@@ -1277,6 +1291,64 @@ module tb_seq;
         flight_bits = dut.fl_chain_reg ^ 2'd1;
         force dut.fl_chain_reg = flight_bits;
         #1 release dut.fl_chain_reg;
+      end
+
+      // Step counters of either copy, flipped for one clock edge while a job runs.
+      // The flip waits for a cycle without an issue or a commit, because those take
+      // the step state as a restart point in the same edge (see the known issues).
+      40: begin
+        wait_running();
+        pc_bits = dut.u_step.pc_reg ^ 7'd1;
+        force dut.u_step.pc_reg = pc_bits;
+        #1 release dut.u_step.pc_reg;
+      end
+      41: begin
+        wait_running();
+        dbl_bits = dut.u_step.dbl_reg ^ 9'd2;
+        force dut.u_step.dbl_reg = dbl_bits;
+        #1 release dut.u_step.dbl_reg;
+      end
+      42: begin
+        wait_running();
+        tab_bits = dut.u_step.u_twin.tab_b_reg ^ 4'd1;
+        force dut.u_step.u_twin.tab_b_reg = tab_bits;
+        #1 release dut.u_step.u_twin.tab_b_reg;
+      end
+      43: begin
+        wait_running();
+        win_bits = dut.u_step.win_reg ^ 11'd16;
+        force dut.u_step.win_reg = win_bits;
+        #1 release dut.u_step.win_reg;
+      end
+      44: begin
+        wait_running();
+        pc_bits = dut.u_step.u_twin.pc_b_reg ^ 7'd4;
+        force dut.u_step.u_twin.pc_b_reg = pc_bits;
+        #1 release dut.u_step.u_twin.pc_b_reg;
+      end
+
+      // One microcode output bit wrong for one cycle, in the twin copy or in the main
+      // copy, with both counters still equal
+      45: begin
+        wait_running();
+        opnd_bits = dut.u_step.u_twin.opnd_d ^ 7'd1;
+        force dut.u_step.u_twin.opnd_d = opnd_bits;
+        @(negedge clk);
+        release dut.u_step.u_twin.opnd_d;
+      end
+      46: begin
+        wait_running();
+        opnd_bits = dut.u_step.u_d ^ 7'd2;
+        force dut.u_step.u_d = opnd_bits;
+        @(negedge clk);
+        release dut.u_step.u_d;
+      end
+      47: begin
+        wait_running();
+        len_bits = dut.u_step.u_twin.len_a ^ 3'd1;
+        force dut.u_step.u_twin.len_a = len_bits;
+        @(negedge clk);
+        release dut.u_step.u_twin.len_a;
       end
 
       // One bit of the HALT code, for the edge that takes the retry or abort
@@ -1587,6 +1659,39 @@ module tb_seq;
       env.run_job(find("crt_4w"), sc, tag++);
       if (env.again_done != 1) env.err($sformatf("%s: %0d retries of one chain, one expected",
                                                   sc.label, env.again_done));
+    end
+
+    // Each copied step counter flipped once, and a wrong microcode output bit of either
+    // copy for one cycle. Only the counter compare (reason 1) or the microcode compare
+    // (reason 8) can name these first, and the rollback restores both copies.
+    begin
+      string count_names[5] = '{"pc", "dbl", "tab-copy", "win", "pc-copy"};
+      string count_cases[5] = '{"crt_2w_msg1", "modexp_2w_e128", "modexp_3w_emax", "modexp_2w_e128",
+                                "crt_4w"};
+      int count_at[5] = '{120, 30, 14, 150, 400};
+      string word_names[3] = '{"twin-dst", "main-dst", "twin-len-a"};
+      string word_cases[3] = '{"crt_2w_msg1", "modexp_3w_emax", "crt_4w"};
+      int word_at[3] = '{200, 60, 500};
+      for (int k = 0; k < 5; k++) begin
+        sc = plain();
+        sc.label = {"flip-count-", count_names[k]};
+        sc.force_at = count_at[k];
+        sc.force_kind = 40 + k;
+        sc.expect_alarm_src = `LKB_ASRC_SEQ;
+        sc.expect_reason = 1;
+        sc.expect_seq_alarms = 1;
+        env.run_job(find(count_cases[k]), sc, tag++);
+      end
+      for (int k = 0; k < 3; k++) begin
+        sc = plain();
+        sc.label = {"flip-ucode-", word_names[k]};
+        sc.force_at = word_at[k];
+        sc.force_kind = 45 + k;
+        sc.expect_alarm_src = `LKB_ASRC_SEQ;
+        sc.expect_reason = 8;
+        sc.expect_seq_alarms = 1;
+        env.run_job(find(word_cases[k]), sc, tag++);
+      end
     end
 
     // Decides the exit code
