@@ -25,6 +25,7 @@ test-seq: $(SEQ_BUILD)/tb_seq
 		log=$(SEQ_BUILD)/seed$$seed.log; \
 		$(SEQ_BUILD)/tb_seq +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; rc=$$?; \
 		last=$$(grep -E "^[0-9]+ passed, [0-9]+ failed$$" $$log | tail -1); echo "test-seq seed $$seed: $$last"; \
+		grep -E "^[0-9]+ known issues$$" $$log | sed "s/^/test-seq seed $$seed: /"; \
 		if [ $$rc -ne 0 ] || ! echo "$$last" | grep -Eq '^[0-9]+ passed, 0 failed$$'; then \
 			echo "test-seq: seed $$seed failed, see $$log"; exit 1; fi; \
 	done
