@@ -385,7 +385,9 @@ def report(args):
     for row in rows:
         path = os.path.join(args.build, "mutants", "m" + row["id"], "verdict")
         verdict = open(path).read().strip() if os.path.exists(path) else "error: no verdict"
-        verdicts[row["id"]] = verdict
+        # Only a verdict of this run is recorded, so that a row not run here keeps its status
+        if os.path.exists(path):
+            verdicts[row["id"]] = verdict
         note = ""
         if verdict == "survived" and row["status"] in ("waived", KNOWN):
             note = f" ({row['status']}: {row['reason']})"
