@@ -38,7 +38,9 @@ Architecture review
      - MD carries modulus streams only. R mod N and R^2 mod N live in TB.
        Every stream counts against its bank's budget.
      - Bound bank-budget assertion in lkb_opmem's checker, active in every test
-       that includes lkb_opmem (``test-opmem``, ``test-top``).
+       that includes lkb_opmem (``test-opmem``, ``test-top``). With the
+       assertion silenced on a mutant copy ``test-opmem`` fails (checker
+       mutant row 69).
    * - 3
      - An RSA-2048 CRT signature with dp and dq blinded by 64 bits takes about
        370,000 cycles with one multiplication in flight, over the 360,000 limit.
@@ -66,7 +68,10 @@ Architecture review
        bank and address selects, write enables and row selects of the release
        write, and the window index.
        Every MODEXP and MONTMUL release now reads the output region back and
-       compares it before the region opens.
+       compares it before the region opens. With the slot tag check or the
+       window decoder compare silenced on a mutant copy,
+       ``test-datapath-reduced`` ``fault_tag`` or ``test-seq`` fails (checker
+       mutant rows 57 and 66).
    * - 6
      - A stuck partial-product gate in one PE is invisible to the layer parity
        checks. Only the end check fires, no PE is named, every job aborts and the
@@ -76,6 +81,8 @@ Architecture review
        bus alarms have their own sources and never retire.
      - ``test-datapath`` (forced partial-product fault names its PE);
        ``test-top-fault``: ``retire``, ``retire_second`` and ``fixbus``.
+       With the per-pass check silenced on a mutant copy
+       ``mmarray_smoke-reduced`` fails (checker mutant row 51).
    * - 7
      - Zeroize during a job left it and eight queued jobs running on zeroed
        keys, and a submission in the first cycle after reset raced the sweep.
@@ -522,7 +529,8 @@ looked for results that leave the unit before the compare has seen them.
        result is consumed.
      - None
      - None needed. The margin is asserted at every commit (H3).
-     - ``make detect-fadd``; ``test-fadd-smoke`` (stuck bits in one copy);
+     - ``make detect-fadd``; ``test-fadd-smoke`` (stuck bits in one copy,
+       which fails with the compare silenced, checker mutant row 58);
        ``lkb_fadd_commit_chk`` in every top-level test
    * - L2
      - A flip of the destination bank or row in the main copy sends a write

@@ -136,7 +136,9 @@ Target                         Contents
                                duplicated state, the flight records and HALT at a
                                retry and at an abort. Every issued operation is
                                checked against the working-slot rule of
-                               ``design.rst``.
+                               ``design.rst``. Cases of a known issue are
+                               reported and not counted while their job ends
+                               with FAULT or VERIFY and no output.
 ``test-fadd-smoke``,           Every lkb_fadd opcode and the lkb_resid tag and
 ``test-resid-smoke``           end checks on directed and random cases, stuck bits
                                in one copy of lkb_fadd and a flip of its phase bit.
@@ -563,51 +565,53 @@ mutant copy and runs that one test, and ``test-datapath-reduced:fault_tag``
 runs one datapath test on its three seeds. Such a run is killed when the
 verdict of any of its runs is a failure.
 
-The carry-save trees of a PE have 15 checked layers: nine in the product
-tree, whose last layer passes predicted parities to the register behind it,
-and three each in the accumulate and high-part trees. Each of rows 36 to 50
-turns off the group alarms of one layer of one tree. The top-level fault test
+The carry-save trees of a PE have 15 checked layers: nine in the product tree,
+whose last layer passes predicted parities to the register behind it, and
+three each in the accumulate and high-part trees. Each of rows 36 to 50 turns
+off the group alarms of one layer of one tree. The top-level fault test
 ``csa_layers`` flips one sum bit of the first full-adder group of each of
 these layers in PE 1 during a MODEXP. The next layer takes its input parity
-from the flipped outputs, so only the layer's own check can name the fault,
-and without it the per-pass residue catches the fault a few cycles later.
-The test requires a retry, the correct result and a carry-save alarm of PE 1
-as the oldest entry of the error log.
+from the flipped outputs, so only the layer's own check can name the fault.
+Without it the per-pass residue catches the fault a few cycles later in the
+product and accumulate trees, while in the high-part tree the faulted job
+raises no other alarm and still ends with the correct result (below). The test
+requires a retry, the correct result and a carry-save alarm of PE 1 as the
+oldest entry of the error log.
 
 =====  =================================================  ====================================  ==================================
 Row    Alarm source                                       Test                                  Result
 =====  =================================================  ====================================  ==================================
 36     Parity of product tree layer 0                     ``test-top-fault:csa_layers``         killed by testbench
-37     Parity of product tree layer 1                     ``test-top-fault:csa_layers``         not run
-38     Parity of product tree layer 2                     ``test-top-fault:csa_layers``         not run
-39     Parity of product tree layer 3                     ``test-top-fault:csa_layers``         not run
-40     Parity of product tree layer 4                     ``test-top-fault:csa_layers``         not run
-41     Parity of product tree layer 5                     ``test-top-fault:csa_layers``         not run
-42     Parity of product tree layer 6                     ``test-top-fault:csa_layers``         not run
-43     Parity of product tree layer 7                     ``test-top-fault:csa_layers``         not run
+37     Parity of product tree layer 1                     ``test-top-fault:csa_layers``         killed by testbench
+38     Parity of product tree layer 2                     ``test-top-fault:csa_layers``         killed by testbench
+39     Parity of product tree layer 3                     ``test-top-fault:csa_layers``         killed by testbench
+40     Parity of product tree layer 4                     ``test-top-fault:csa_layers``         killed by testbench
+41     Parity of product tree layer 5                     ``test-top-fault:csa_layers``         killed by testbench
+42     Parity of product tree layer 6                     ``test-top-fault:csa_layers``         killed by testbench
+43     Parity of product tree layer 7                     ``test-top-fault:csa_layers``         killed by testbench
 44     Parity of product tree layer 8                     ``test-top-fault:csa_layers``         killed by testbench
-45     Parity of accumulate tree layer 0                  ``test-top-fault:csa_layers``         not run
-46     Parity of accumulate tree layer 1                  ``test-top-fault:csa_layers``         not run
-47     Parity of accumulate tree layer 2                  ``test-top-fault:csa_layers``         not run
-48     Parity of high-part tree layer 0                   ``test-top-fault:csa_layers``         not run
-49     Parity of high-part tree layer 1                   ``test-top-fault:csa_layers``         not run
-50     Parity of high-part tree layer 2                   ``test-top-fault:csa_layers``         not run
+45     Parity of accumulate tree layer 0                  ``test-top-fault:csa_layers``         killed by testbench
+46     Parity of accumulate tree layer 1                  ``test-top-fault:csa_layers``         killed by testbench
+47     Parity of accumulate tree layer 2                  ``test-top-fault:csa_layers``         killed by testbench
+48     Parity of high-part tree layer 0                   ``test-top-fault:csa_layers``         killed by testbench
+49     Parity of high-part tree layer 1                   ``test-top-fault:csa_layers``         killed by testbench
+50     Parity of high-part tree layer 2                   ``test-top-fault:csa_layers``         killed by testbench
 51     Per-pass residue of the PE                         ``mmarray_smoke-reduced``             killed by testbench
 52     Fix-pass residue of the PE                         ``test-top-fault:fixpass_pe``         killed by testbench
 53     Duplicate of the quotient adder                    ``mmarray_smoke-reduced``             killed by testbench
 54     End check of a multiplication (A*B + Q*N = T*R)    ``test-resid-smoke``                  killed by testbench
 55     Residue prediction of a vector result              ``test-resid-smoke``                  killed by testbench
-56     Residue of a written word at the encoder           ``test-resid-smoke``                  not run
+56     Residue of a written word at the encoder           ``test-resid-smoke``                  killed by testbench
 57     Slot tag check of a read stream                    ``test-datapath-reduced:fault_tag``   killed by testbench
 58     Lockstep compare of lkb_fadd                       ``test-fadd-smoke``                   killed by testbench
 59     lkb_seq count of operations in flight, copy        ``test-seq``                          killed by testbench
 60     lkb_seq verification flags and their copies        ``test-top-fault:seq_issue``          killed by testbench
 61     lkb_seq flight records and their mirror            ``test-seq``                          killed by testbench
-62     lkb_seq prepared descriptor and step state         ``test-seq``                          survived
-63     lkb_seq step counters and their copies             ``test-seq``                          survived
-64     lkb_seq microcode word and its twin                ``test-seq``                          survived
+62     lkb_seq prepared descriptor and step state         ``test-top-fault:seq_issue``          killed by assertion
+63     lkb_seq step counters and their copies             ``test-seq``                          killed by testbench
+64     lkb_seq microcode word and its twin                ``test-seq``                          killed by testbench
 65     lkb_seq step frame and its mirror                  ``test-top-fault:seq_frame``          killed by testbench
-66     lkb_seq exponent window decoders                   ``test-seq``                          not run
+66     lkb_seq exponent window decoders                   ``test-seq``                          killed by testbench
 67     SECDED of the lkb_seq job word                     ``test-seq``                          killed by testbench
 68     SECDED of the operand memory                       ``test-opmem``                        killed by testbench
 69     Bank budget of the operand memory (assertion)      ``test-opmem``                        killed by testbench
@@ -615,12 +619,24 @@ Row    Alarm source                                       Test                  
 71     Ring buffer control and its copies                 ``mmarray_smoke-reduced``             killed by testbench
 =====  =================================================  ====================================  ==================================
 
-On this change 21 of the 36 rows were run, one at a time. 18 of them are
-killed, and rows 62, 63 and 64 (the prepared descriptor compare, the step
-counter copies and the microcode twin of lkb_seq) survive ``test-seq``. Rows
-37 to 43, 45 to 50, 56 and 66 were not run for lack of time; they are listed
-as not run in the table and under known issues, and ``make mutants-checkers``
-runs them.
+On this change every row that had not been run, and rows 62 to 64 with their
+new tests, were run one at a time with ``python3 scripts/mutants.py run
+--group checkers``, the command behind ``make mutant-checker-run-<row>``, at
+most two side by side, and every one of these 18 rows is killed. The other 18
+rows keep the results of their earlier runs, which were not repeated, so all
+36 rows are killed. On the RTL itself ``csa_layers`` and ``seq_issue`` pass
+(``make top-fault-run-csa_layers top-fault-run-seq_issue``).
+
+Rows 37 to 43 and 45 to 47 fail ``csa_layers`` on its check of the oldest
+error log entry, because without the layer's own check the first alarm of PE 1
+comes from its per-pass residue (PE_PASS). Rows 48 to 50 fail it on a missing
+error log entry. Without the layer check, the flip in each of the three
+high-part layers raises no alarm at all, and the job still ends with the
+correct result. We have not traced where the flipped bit is lost, so these
+three rows show that the layer check fires, but not that a fault it alone
+catches would corrupt a result. Row 56 fails the write path flip of
+``test-resid-smoke``, which then sees no write alarm, and row 66 fails the
+``upset-win`` case of ``test-seq``, which then sees no alarm at all.
 
 Rows 60 and 65 survived ``test-seq``, the test first named for them. Its
 upsets do not reach the verification flags of an operation in flight (row
@@ -630,6 +646,35 @@ verification flag of a multiplication in flight and kills the row: the job
 ends in VERIFY instead of being retried. Row 65 now names
 ``test-top-fault:seq_frame``, which flips each frame register and expects the
 frame alarm, and that test kills it.
+
+Rows 62, 63 and 64 survived ``test-seq`` too. Its only flip of a step counter
+is that of the doubling counter's copy (``upset-dbl``), and without the
+counter compare the microcode compare raises SEQ for it later on, so that
+case, which checks only the alarm source, still passed. No case made the two
+microcode words differ while the counters agreed, and none flipped the
+prepared descriptor. Row 62 now names ``test-top-fault:seq_issue``, whose
+three flips of the prepared descriptor each expect SEQ reason 10 in the error
+log. On row 62's copy the first two flips leave no such entry, and the job of
+the destination flip ends with FAULT. The third flips an opcode bit, so a NOP
+issues and lkb_seq's bound assertion ``a_no_nop`` stops the run, which
+``scripts/mutants.py`` records as the kill. Rows 63 and 64 keep ``test-seq``,
+which has eight new cases for them. The five ``flip-count`` cases flip one bit
+of the program counter, the doubling counter and the window counter of the
+main copy, and of the table counter and the program counter of the twin. The
+three ``flip-ucode`` cases hold one bit of a microcode output wrong for one
+cycle: the destination and the length of A at the twin's port, and the
+destination at the main port. Each case waits for a cycle in which lkb_seq
+runs and neither issues nor commits (see the known issues for why), and
+expects exactly one SEQ alarm, with reason 1 for a counter and reason 8 for a
+microcode word, followed by the rollback and the result that ``gen_cases.py``
+computed with Python's ``pow``. On row 63's copy the microcode compare names
+four of the counter flips instead, two of those jobs then end with FAULT, and
+the flip of the twin's table counter raises no alarm at all. On row 64's copy
+the two faults at the twin's port raise no alarm, and the descriptor compare
+(reason 10) names the fault at the main port.
+
+Row 72 is a drawn row of lkb_fmgr, the last one drawn, and it was run again on
+this change against ``test-fmgr``, which kills it.
 
 Coverage
 --------
@@ -1356,14 +1401,29 @@ not built yet, or a weakness found by a probe or by reasoning.
   drawn mutant rows rebuilds its unit's testbench almost whole, about 75
   CPU-minutes in all from an empty cache. ``formal-ci`` and ``coverage-ci``
   are therefore not part of ``make ci`` yet.
-- Checker mutant rows 62, 63 and 64 survive ``test-seq``: with the compare of
-  the prepared descriptor, the copies of the step counters or the microcode
-  twin of lkb_seq turned off, every case still passes, so that test cannot
-  fail for them. A test that kills each (a flip of the register against its
-  copy, expecting the SEQ alarm first, as ``seq_issue`` and ``seq_frame`` do
-  for other registers) has not been written or tried yet.
-- Checker mutant rows 37 to 43, 45 to 50, 56 and 66 were not run on this
-  change and are listed as not run in ``dv/mutants/mutants.tsv``.
+- The ``csa_layers`` flip in each of the three high-part tree layers changes
+  no result. With the layer check off (checker mutant rows 48 to 50) it raises
+  no alarm and the job ends correct, so those rows show only that the layer
+  check fires on the flip. No test has a fault that the high-part layer
+  checks alone catch and that would corrupt a result, and where the flipped
+  bit is lost has not been traced.
+- A flip of a step counter of lkb_seq's main copy in the cycle of an issue is
+  saved in that operation's checkpoint with a fresh parity. The counter
+  compare raises SEQ reason 1, but the rollback restores the flipped value
+  into both copies, which then agree, and the job goes on from the wrong step.
+  The two ``issue-flip-pc`` cases of ``test-seq`` flip bit 0 of the program
+  counter at an issue of ``crt_4w`` with nothing in flight and expect the
+  rollback to recover. Both fail on both seeds, one job ending with VERIFY and
+  the other with FAULT, with the output cleared and never released.
+  ``test-seq`` reports them as known issues and does not count them as
+  failures, but it fails on a known case that opens the output or ends any
+  other way. A probe on a copy of the testbench (not committed) made the same
+  flip at two more issues, which ended with VERIFY, and flipped bit 4 of the
+  window counter at four issues, of which three recovered and one ended with
+  VERIFY. By reading lkb_seq_step, a commit that leaves nothing in flight
+  saves the next step state in the same way, and the frame registers are saved
+  with the counters, so flips there in those cycles should behave alike. The
+  ``flip-count`` cases therefore flip only in cycles with no issue or commit.
 - ``make gate-top`` fails. From X, the reduced top-level netlist leaves
   reset with ``alarm_reg`` of lkb_mmarray and the commit slot and stream
   stage registers of lkb_resid at X, and after the sweep the AXI4 window's
