@@ -68,10 +68,10 @@ Architecture review
        bank and address selects, write enables and row selects of the release
        write, and the window index.
        Every MODEXP and MONTMUL release now reads the output region back and
-       compares it before the region opens. With the slot tag check or the
-       window decoder compare silenced on a mutant copy,
-       ``test-datapath-reduced`` ``fault_tag`` or ``test-seq`` fails (checker
-       mutant rows 57 and 66).
+       compares it before the region opens. With the slot tag check silenced
+       on a mutant copy ``test-datapath-reduced`` ``fault_tag`` fails
+       (checker mutant row 57), and with the window decoder compare silenced
+       ``test-seq`` fails (row 66).
    * - 6
      - A stuck partial-product gate in one PE is invisible to the layer parity
        checks. Only the end check fires, no PE is named, every job aborts and the
