@@ -39,8 +39,10 @@ Architecture review
      - High
      - MD carries modulus streams only. R mod N and R^2 mod N live in TB.
        Every stream counts against its bank's budget.
-     - The bank-budget assertion ``a_bank_budget`` of ``lkb_opmem_chk``, bound
-       in every test of ``test-opmem`` and ``test-top``.
+     - Bound bank-budget assertion in lkb_opmem's checker, active in every test
+       that includes lkb_opmem (``test-opmem``, ``test-top``). With the
+       assertion silenced on a mutant copy ``test-opmem`` fails (checker
+       mutant row 69).
    * - 3
      - An RSA-2048 CRT signature with dp and dq blinded by 64 bits takes about
        370,000 cycles with one multiplication in flight, over the 360,000 limit.
@@ -69,7 +71,10 @@ Architecture review
        bank and address selects, write enables and row selects of the release
        write, and the window index.
        Every MODEXP and MONTMUL release now reads the output region back and
-       compares it before the region opens.
+       compares it before the region opens. With the slot tag check silenced
+       on a mutant copy ``test-datapath-reduced`` ``fault_tag`` fails
+       (checker mutant row 57), and with the window decoder compare silenced
+       ``test-seq`` fails (row 66).
    * - 6
      - A stuck partial-product gate in one PE is invisible to the layer parity
        checks. Only the end check fires, no PE is named, every job aborts and the
@@ -80,6 +85,8 @@ Architecture review
      - ``test-datapath`` ``fault_pp`` (forced partial-product fault names its
        PE);
        ``test-top-fault``: ``retire``, ``retire_second`` and ``fixbus``.
+       With the per-pass check silenced on a mutant copy
+       ``mmarray_smoke`` fails in its reduced build (checker mutant row 51).
    * - 7
      - Zeroize during a job left it and eight queued jobs running on zeroed
        keys, and a submission in the first cycle after reset raced the sweep.
@@ -532,7 +539,8 @@ looked for results that leave the unit before the compare has seen them.
        result is consumed.
      - None
      - None needed. The margin is asserted at every commit (H3).
-     - ``make detect-fadd``; ``test-fadd-smoke`` (stuck bits in one copy);
+     - ``make detect-fadd``; ``test-fadd-smoke`` (stuck bits in one copy,
+       which fails with the compare silenced, checker mutant row 58);
        ``lkb_fadd_commit_chk`` in every test of ``test-top``
    * - L2
      - A flip of the destination bank or row in the main copy sends a write
