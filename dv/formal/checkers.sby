@@ -15,10 +15,17 @@ res_fold kind
 res_sums kind
 res_settle kind
 res_decide kind
-pe_res_words kind
+pe_res_in kind
+pe_res_in_sum kind
+pe_res_out_shape kind
 pe_res_delta kind
 pe_res_pass kind
-pe_res_fix kind
+pe_res_fix_n kind
+pe_res_fix_acc_shape kind
+pe_res_fix_last_shape kind
+pe_res_fix_total_shape kind
+pe_res_fix_flag kind
+pe_res_layer kind
 pe_res_reduce kind
 
 [options]
@@ -47,11 +54,18 @@ res_fold: read_slang -DFORMAL -DFV_SEL=3 -I. lkb_mmqadd.v lkb_res_add.v lkb_qadd
 res_sums: read_slang -DFORMAL -DFV_SEL=1 -I. lkb_res_add.v lkb_res_check.v lkb_res_fv.sv --top lkb_res_check_fv
 res_settle: read_slang -DFORMAL -DFV_SEL=2 -I. lkb_res_add.v lkb_res_check.v lkb_res_fv.sv --top lkb_res_check_fv
 res_decide: read_slang -DFORMAL -DFV_SEL=3 -I. lkb_res_add.v lkb_res_check.v lkb_res_fv.sv --top lkb_res_check_fv
-pe_res_words: read_slang -DFORMAL -DFV_SEL=1 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
-pe_res_delta: read_slang -DFORMAL -DFV_SEL=2 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
-pe_res_pass: read_slang -DFORMAL -DFV_SEL=3 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
-pe_res_fix: read_slang -DFORMAL -DFV_SEL=4 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
-pe_res_reduce: read_slang -DFORMAL -DFV_SEL=5 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_in: read_slang -DFORMAL -DFV_SEL=1 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_in_sum: read_slang -DFORMAL -DFV_SEL=2 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_out_shape: read_slang -DFORMAL -DFV_SEL=3 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_delta: read_slang -DFORMAL -DFV_SEL=4 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_pass: read_slang -DFORMAL -DFV_SEL=5 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_fix_n: read_slang -DFORMAL -DFV_SEL=6 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_fix_acc_shape: read_slang -DFORMAL -DFV_SEL=7 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_fix_last_shape: read_slang -DFORMAL -DFV_SEL=8 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_fix_total_shape: read_slang -DFORMAL -DFV_SEL=9 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_fix_flag: read_slang -DFORMAL -DFV_SEL=10 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_layer: read_slang -DFORMAL -DFV_SEL=11 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
+pe_res_reduce: read_slang -DFORMAL -DFV_SEL=12 -I. lkb_mmpe_res.v lkb_pe_res_fv.sv --top lkb_pe_res_fv
 prep
 
 [files]

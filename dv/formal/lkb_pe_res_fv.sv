@@ -31,7 +31,8 @@ module lkb_pe_res_fv (
     input logic                   fix_last,
     input logic                   fix_out_valid,
     input logic                   fix_check,
-    input logic [           35:0] probe
+    input logic [           35:0] probe,
+    input logic [           47:0] layer_probe
 );
 
   logic init_reg = 1'b1;
@@ -122,7 +123,8 @@ module lkb_pe_res_props (
     input logic [31:0] fix_total,
     input logic        pass_error,
     input logic        fix_error,
-    input logic [35:0] probe
+    input logic [35:0] probe,
+    input logic [47:0] layer_probe
 );
 
 `ifdef FV_SEL
@@ -156,6 +158,32 @@ module lkb_pe_res_props (
 
   function automatic logic [35:0] neg(input logic [35:0] x);
     neg = md(M - md(x));
+  endfunction
+
+  // The carry-save steps of lkb_mmpe_res, written out again so that a register can be
+  // matched with the layers that formed it
+  function automatic logic [31:0] layer(input logic [15:0] x, input logic [15:0] y,
+                                        input logic [15:0] z);
+    logic [15:0] majority;
+    majority = (x & y) | (x & z) | (y & z);
+    layer = {majority[14:0], majority[15], x ^ y ^ z};
+  endfunction
+
+  function automatic logic [31:0] word_into(input logic [31:0] pair, input logic [31:0] s,
+                                            input logic [32:0] c);
+    logic [31:0] l1;
+    logic [31:0] l2;
+    logic [31:0] l3;
+    logic [31:0] l4;
+    l1 = layer(pair[15:0], pair[31:16], s[15:0]);
+    l2 = layer(l1[15:0], l1[31:16], s[31:16]);
+    l3 = layer(l2[15:0], l2[31:16], c[15:0]);
+    l4 = layer(l3[15:0], l3[31:16], c[31:16]);
+    word_into = layer(l4[15:0], l4[31:16], {15'd0, c[32]});
+  endfunction
+
+  function automatic logic [31:0] pair_sub(input logic [31:0] pair, input logic [15:0] y);
+    pair_sub = layer(pair[15:0], pair[31:16], ~y);
   endfunction
 
   // Everything a cycle ago
@@ -223,12 +251,10 @@ module lkb_pe_res_props (
     p_fix_acc       <= fix_acc;
   end
 
-  // Input and output word sums
-  wire in_ok = (pv(
-      in_res
-  ) == wv(
-      p_in_sum, p_in_carry
-  )) && (!p_in_first || (in_acc == p_in_res)) && (p_in_first || !p_in_use || (pv(
+  // Input and output word sums. The output sum is stated by its shape, five layers over
+  // the previous sum and the link word, because the direct statement did not finish.
+  wire in_word_ok = pv(in_res) == wv(p_in_sum, p_in_carry);
+  wire in_sum_ok = (!p_in_first || (in_acc == p_in_res)) && (p_in_first || !p_in_use || (pv(
       in_acc
   ) == md(
       pv(p_in_acc) + pv(p_in_res)
@@ -237,10 +263,8 @@ module lkb_pe_res_props (
   ) == md(
       pv(p_in_acc) + pv(p_in_res)
   )));
-  wire out_ok = !p_out_valid || (pv(
-      out_acc
-  ) == md(
-      (p_out_first ? 36'd0 : pv(p_out_acc)) + wv(p_out_sum, p_out_carry)
+  wire out_shape = !p_out_valid || (out_acc == word_into(
+      (p_out_first ? 32'd0 : p_out_acc), p_out_sum, p_out_carry
   ));
 
   // Expected change: word residues, folded products and the negated quotient
@@ -272,8 +296,9 @@ module lkb_pe_res_props (
       pass_total
   ) != 36'd0)));
 
-  // Fix pass
-  wire fix_ok = (md(
+  // Fix pass: the N and q_f residues, the sum of T' with its last word, the subtraction
+  // of the expected value and the zero test. The sums are stated by their shapes.
+  wire fix_n_ok = (md(
       {20'd0, fix_word_res}
   ) == wv(
       fix_word, 33'd0
@@ -289,29 +314,41 @@ module lkb_pe_res_props (
       {20'd0, n_acc}
   ) == md(
       {20'd0, p_n_acc} + wv(p_fix_word, 33'd0)
-  ))) && (!p_fix_start || (fix_acc == 32'd0)) && (p_fix_start || !p_fix_out_valid || (pv(
-      fix_acc
+  )));
+  wire fix_acc_shape = (!p_fix_start || (fix_acc == 32'd0)) && (p_fix_start ||
+      !p_fix_out_valid || (fix_acc == word_into(
+      p_fix_acc, p_out_sum, p_out_carry
+  )));
+  wire fix_last_shape = fix_out_total == word_into(fix_acc, out_sum, out_carry);
+  wire fix_total_shape = fix_total == pair_sub(
+      pair_sub(
+          pair_sub(pair_sub(fix_out_total, fix_mul[15:0]), fix_mul[31:16]), in_acc[15:0]
+      ),
+      in_acc[31:16]
+  );
+  wire fix_flag_ok = fix_error == (fix_check && (pv(fix_total) != 36'd0));
+
+  // One layer keeps the residue of its three inputs
+  wire layer_ok = pv(
+      layer(layer_probe[15:0], layer_probe[31:16], layer_probe[47:32])
   ) == md(
-      pv(p_fix_acc) + wv(p_out_sum, p_out_carry)
-  ))) && (pv(
-      fix_out_total
-  ) == md(
-      pv(fix_acc) + wv(out_sum, out_carry)
-  )) && (pv(
-      fix_total
-  ) == md(
-      pv(fix_out_total) + neg({4'd0, fix_mul}) + neg(pv(in_acc))
-  )) && (fix_error == (fix_check && (pv(
-      fix_total
-  ) != 36'd0)));
+      {20'd0, layer_probe[15:0]} + {20'd0, layer_probe[31:16]} + {20'd0, layer_probe[47:32]}
+  );
 
   always_comb begin
     if (rst_n && past_ok) begin
-      if (Sel == 0 || Sel == 1) f_pe_res_words : assert (in_ok && out_ok);
-      if (Sel == 0 || Sel == 2) f_pe_res_delta : assert (delta_ok);
-      if (Sel == 0 || Sel == 3) f_pe_res_pass : assert (pass_ok);
-      if (Sel == 0 || Sel == 4) f_pe_res_fix : assert (fix_ok);
-      if (Sel == 0 || Sel == 5) f_pe_res_reduce : assert (md(probe) == (probe % M));
+      if (Sel == 0 || Sel == 1) f_pe_res_in : assert (in_word_ok);
+      if (Sel == 0 || Sel == 2) f_pe_res_in_sum : assert (in_sum_ok);
+      if (Sel == 0 || Sel == 3) f_pe_res_out_shape : assert (out_shape);
+      if (Sel == 0 || Sel == 4) f_pe_res_delta : assert (delta_ok);
+      if (Sel == 0 || Sel == 5) f_pe_res_pass : assert (pass_ok);
+      if (Sel == 0 || Sel == 6) f_pe_res_fix_n : assert (fix_n_ok);
+      if (Sel == 0 || Sel == 7) f_pe_res_fix_acc_shape : assert (fix_acc_shape);
+      if (Sel == 0 || Sel == 8) f_pe_res_fix_last_shape : assert (fix_last_shape);
+      if (Sel == 0 || Sel == 9) f_pe_res_fix_total_shape : assert (fix_total_shape);
+      if (Sel == 0 || Sel == 10) f_pe_res_fix_flag : assert (fix_flag_ok);
+      if (Sel == 0 || Sel == 11) f_pe_res_layer : assert (layer_ok);
+      if (Sel == 0 || Sel == 12) f_pe_res_reduce : assert (md(probe) == (probe % M));
     end
   end
 
@@ -364,5 +401,6 @@ bind lkb_mmpe_res lkb_pe_res_props u_props (
     .fix_total    (fix_total),
     .pass_error   (pass_error),
     .fix_error    (fix_error),
-    .probe        (lkb_pe_res_fv.probe)
+    .probe        (lkb_pe_res_fv.probe),
+    .layer_probe  (lkb_pe_res_fv.layer_probe)
 );

@@ -25,6 +25,7 @@ module lkb_seq_fv (
     input logic                    sweep_busy
 );
 
+  logic [ `LKB_JOB_W-1:0] job_desc_used;
   logic                   clr_req;
   logic                   clr_busy_reg;
   logic                   slot_open;
@@ -48,7 +49,9 @@ module lkb_seq_fv (
   always_comb if (rst_n) assume (!(op_commit && (op_retry || op_abort)));
 
   // Reachability, written as assertions that are expected to fail. The search for an
-  // opening runs without retries, aborts, stops or stalls to keep it short.
+  // opening runs without retries, aborts, stops or stalls to keep it short. The search
+  // for a failed verification also holds reset, the job request and every input that a
+  // MONTMUL does not need, and all compares come out unequal.
 `ifdef FV_REACH
   always_comb begin
     if (rst_n) begin
@@ -58,18 +61,35 @@ module lkb_seq_fv (
       end
       if (`FV_REACH == 2) begin
         assume (!op_abort && !stop && arr_ready && fadd_ready);
+        assume (job_valid && !sweep_busy && !retry_one && !commit_chain && !rd_valid);
+        assume (!flag_eq && !flag_lt && !flag_neg);
         f_reach_verify : assert (!(cpl_valid && (cpl_status == `LKB_STAT_VERIFY)));
       end
     end
+    if (`FV_REACH == 2 && !init_reg) assume (rst_n);
   end
 `endif
+`endif
+
+  // The search for a failed verification takes one legal MONTMUL of 64 bits, whose
+  // program is the shortest with a compare
+`ifdef FV_REACH
+  logic [`LKB_JOB_W-1:0] reach_job;
+  always_comb begin
+    reach_job = '0;
+    reach_job[`LKB_JOB_OPC] = `LKB_JOB_MONTMUL;
+    reach_job[`LKB_JOB_NBITS] = 13'd64;
+  end
+  assign job_desc_used = (`FV_REACH == 2) ? reach_job : job_desc;
+`else
+  assign job_desc_used = job_desc;
 `endif
 
   lkb_seq u_seq (
       .clk          (clk),
       .rst_n        (rst_n),
       .job_valid    (job_valid),
-      .job_desc     (job_desc),
+      .job_desc     (job_desc_used),
       .job_ready    (),
       .cpl_valid    (cpl_valid),
       .cpl_tag      (),

@@ -12,7 +12,8 @@ reach_verify reach
 kind: mode prove
 kind: depth 3
 reach: mode bmc
-reach: depth 60
+reach_open: depth 60
+reach_verify: depth 40
 reach: aigsmt none
 
 [engines]

@@ -26,38 +26,38 @@ def sections(sby_text):
 
 
 def tasks_of(sby_text):
-    """Task name and group, from the [tasks] section."""
+    """Task name and groups, from the [tasks] section."""
     tasks = []
     for line in sections(sby_text).get("tasks", []):
         name, *groups = line.split()
-        tasks.append((name, groups[0] if groups else ""))
+        tasks.append((name, tuple(groups)))
     return tasks
 
 
-def qualified(lines, name, group):
-    """The lines that apply to a task: unqualified ones and those of its name or group."""
+def qualified(lines, name, groups):
+    """The lines that apply to a task: unqualified ones and those of its name or groups."""
     chosen = []
     for line in lines:
         match = re.match(r"^(\w+):\s*(.*)$", line)
         if match and " " not in match.group(1):
-            if match.group(1) in (name, group):
+            if match.group(1) == name or match.group(1) in groups:
                 chosen.append(match.group(2))
         else:
             chosen.append(line)
     return chosen
 
 
-def option(sby_text, name, group, key):
+def option(sby_text, name, groups, key):
     value = None
-    for line in qualified(sections(sby_text).get("options", []), name, group):
+    for line in qualified(sections(sby_text).get("options", []), name, groups):
         parts = line.split()
         if len(parts) >= 2 and parts[0] == key:
             value = parts[1]
     return value
 
 
-def engine(sby_text, name, group):
-    lines = qualified(sections(sby_text).get("engines", []), name, group)
+def engine(sby_text, name, groups):
+    lines = qualified(sections(sby_text).get("engines", []), name, groups)
     return lines[-1] if lines else "?"
 
 
@@ -100,16 +100,16 @@ def main():
         text = Path(sby).read_text()
         stem = Path(sby).stem
         wanted = set(chosen.split(",")) if chosen else None
-        for name, group in tasks_of(text):
+        for name, groups in tasks_of(text):
             if wanted is not None and name not in wanted:
                 continue
-            mode = option(text, name, group, "mode") or "bmc"
-            if group == "reach":
+            mode = option(text, name, groups, "mode") or "bmc"
+            if "reach" in groups:
                 mode = "reach"
-            depth = option(text, name, group, "depth") or "20"
+            depth = option(text, name, groups, "depth") or "20"
             passed, line, seconds = result(build / f"{stem}_{name}", mode, depth)
             ok = ok and passed
-            print(f"formal {stem} {name} [{engine(text, name, group)}]: {line}, {seconds}")
+            print(f"formal {stem} {name} [{engine(text, name, groups)}]: {line}, {seconds}")
     sys.exit(0 if ok else 1)
 
 

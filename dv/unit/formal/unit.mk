@@ -13,12 +13,14 @@ formal: formal-regs formal-seq formal-checkers formal-eqv formal-sva
 		$(FORMAL_DIR)/checkers.sby $(FORMAL_DIR)/seq_eqv.sby
 
 # The proofs that finish in a few minutes: the release gating of lkb_seq and the
-# checker lemmas of the trees and of lkb_resid. Reachability, lkb_regs, the PE
-# residue lemmas and the mutant equivalence stay in formal.
+# checker lemmas of the trees, of lkb_resid and of the PE's residues. Reachability,
+# lkb_regs, the PE's pass check and digit folding and the mutant equivalence stay in
+# formal.
 FORMAL_CI_SEQ := open_verified open_no_fail open_count fail_status fail_cleared ok_opened
 FORMAL_CI_CHECKERS := layer_quiet_65 layer_exact_65 layer_exact_65_last layer_quiet_38 layer_exact_38 \
 	layer_quiet_35 layer_exact_35 acc_quiet acc_parity delay_quiet qadd_agree res_add res_fold res_sums \
-	res_settle res_decide
+	res_settle res_decide pe_res_in pe_res_in_sum pe_res_out_shape pe_res_delta pe_res_fix_n \
+	pe_res_fix_acc_shape pe_res_fix_last_shape pe_res_fix_total_shape pe_res_fix_flag pe_res_layer
 FORMAL_COMMA := ,
 FORMAL_SPACE := $(subst x, ,x)
 
