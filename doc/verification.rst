@@ -1315,17 +1315,20 @@ not built yet, or a weakness found by a probe or by reasoning.
   partition from reset did not finish in 20 minutes. The proof that the row
   changes no output of lkb_seq_step (``make formal``, ``seq_eqv``) rests on a
   hand-written invariant and is not part of CI.
-- In the last run, ``pe_res_words`` and ``pe_res_fix`` were stopped
-  undecided at the 30-minute limit of the run on the loaded machine, and
-  ``reach_verify`` was stopped after about 50 minutes, having searched 23
-  steps of the about 45 that a failed MONTMUL verification needs. ``make
-  formal`` fails until a run decides them. ``make formal-ci`` does not
-  include them.
 - Checker soundness is proved lemma by lemma (``make formal``,
   ``checkers.sby``). The composition into the end check, the parities of the
   partial-product rows and the six-stage depth of lkb_res_check's left side
   are argued from the RTL in the Formal section, not proved. No proof runs the
-  PE, the array and lkb_resid together.
+  PE, the array and lkb_resid together. The PE's output sum, sum of T' and fix
+  total are proved as shape lemmas and joined to the one-layer lemma by hand,
+  because the direct statements do not finish.
+- ``reach_verify`` searches one legal MONTMUL with its other inputs held
+  (Formal), so it shows that the harness reaches a failed verification for
+  that job, not for every kind of job.
+- The all-ones pair in ``res_pair_zero`` of lkb_mmpe_res can never reach the
+  fix check. ``pe_res_fix_flag`` stays proved with that term removed, and the
+  same reasoning holds for the pass check, so a stuck-at-0 fault on the term
+  changes nothing that any test can see.
 - The netlist check treats a kept module's inputs as live, so a constant
   driven into it from the parent is not seen, and it shows that both copies
   of a pair exist, not that their compare reads them.
@@ -1482,10 +1485,29 @@ its request, for as long as it chooses        sweep takes the clear over instead
 
 Reachability tasks show that the harness is not over-constrained.
 ``reach_open`` finds an opening, searched without retries, aborts, stops or
-stalls to keep it short, and ``reach_verify`` finds a completion with VERIFY.
-Both are written as assertions that are expected to fail, because this
+stalls to keep it short. ``reach_verify`` finds a completion with VERIFY after
+a failed release compare, at step 32. Its search is narrowed to one job, so
+that the bounded search reaches that depth:
+
+- the descriptor is fixed to a legal MONTMUL of 64 bits, the shortest program
+  with a compare (ten operations);
+- reset stays off after the first cycle, the job request, ``arr_ready`` and
+  ``fadd_ready`` stay high, and ``stop``, ``op_abort``, ``sweep_busy``,
+  ``retry_one``, ``commit_chain`` and ``rd_valid`` stay low, none of which a
+  MONTMUL needs;
+- every compare comes out unequal (``flag_eq``, ``flag_lt`` and ``flag_neg``
+  low).
+
+A trace under narrower inputs is still a trace of the harness, so these
+assumptions can only make the search miss a completion, never invent one.
+The commit, the retry, ``fadd_done`` and the end of the slot clear stay free.
+With only the original assumptions, an earlier search had covered 23 steps
+after about 50 minutes, and with the descriptor fixed as well it had not got
+past step 26 after 9 minutes.
+Both tasks are written as assertions that are expected to fail, because this
 version of yosys-witness cannot turn abc's counterexample into a trace
-(``aigsmt none``).
+(``aigsmt none``). ``reach_open`` searches to depth 60 and ``reach_verify``
+to depth 40, and either fails ``make formal`` if its target is not reached.
 
 Checker soundness
 ~~~~~~~~~~~~~~~~~
@@ -1496,46 +1518,70 @@ product stage, and that is out of reach. So we split it. Every lemma below
 holds for all inputs, with the operand parities of a tree taken as right, and
 is proved by k-induction in ``dv/formal/checkers.sby``:
 
-===================  ==========================================================
-Property             Meaning
-===================  ==========================================================
-``layer_quiet_W``    A 3:2 group of width W (65, 38 and 35, the product,
-                     accumulate and high trees) never raises its layer alarm
-``layer_exact_W``    When the group's three inputs add up to less than 2^W, its
-                     sum and carry add up to exactly that, and the predicted
-                     parities of both outputs equal their real parities
-``layer_exact_65_``  The same for the last layer of the product tree, which
-``last``             passes predicted parities on instead of checking them
-``acc_quiet``        lkb_mmpe_acc as a whole: neither the accumulate nor the
-                     high tree ever alarms, for every input value
-``acc_parity``       The four output parities of lkb_mmpe_acc equal the real
-                     parities of its outputs
-``delay_quiet``      The fix-pass delay line never raises its parity alarm
-``qadd_agree``       lkb_mmqadd equals the quotient adder of lkb_mmpe
-``res_add``          lkb_res_add gives a + b modulo 2^16-1
-``res_fold``         A 16x16 product folded by lkb_res_add is the product
-                     modulo 2^16-1
-``res_sums``         The quotient, write-row and encoded-row sums of
-                     lkb_res_check equal the sums of their inputs modulo
-                     2^16-1
-``res_settle``       The left side of the end check is taken only after its
-                     operands have held still for its six pipeline stages
-``res_decide``       A settled end check of an array operation fails exactly
-                     when the write residue and the left side differ modulo
-                     2^16-1
-``pe_res_words``     The PE's input and output word residues, kept in
-                     carry-save form, equal the sums of the words modulo
-                     2^16-1
-``pe_res_delta``     The expected change of a pass equals the folded products
-                     less the quotient residue, stage by stage
-``pe_res_pass``      The pass check alarms exactly when the output residue
-                     differs from the input residue plus the change
-``pe_res_fix``       The same for the fix pass, with \|N\| from the bus words
-                     and \|q_f\| from the multiplier registers
-``pe_res_reduce``    The reduction by folding 16-bit digits, which the PE
-                     lemmas use in place of a remainder, equals the remainder
-                     modulo 2^16-1
-===================  ==========================================================
+==========================  ====================================================
+Property                    Meaning
+==========================  ====================================================
+``layer_quiet_W``           A 3:2 group of width W (65, 38 and 35, the product,
+                            accumulate and high trees) never raises its layer
+                            alarm
+``layer_exact_W``           When the group's three inputs add up to less than
+                            2^W, its sum and carry add up to exactly that, and
+                            the predicted parities of both outputs equal their
+                            real parities
+``layer_exact_65_last``     The same for the last layer of the product tree,
+                            which passes predicted parities on instead of
+                            checking them
+``acc_quiet``               lkb_mmpe_acc as a whole: neither the accumulate nor
+                            the high tree ever alarms, for every input value
+``acc_parity``              The four output parities of lkb_mmpe_acc equal the
+                            real parities of its outputs
+``delay_quiet``             The fix-pass delay line never raises its parity
+                            alarm
+``qadd_agree``              lkb_mmqadd equals the quotient adder of lkb_mmpe
+``res_add``                 lkb_res_add gives a + b modulo 2^16-1
+``res_fold``                A 16x16 product folded by lkb_res_add is the product
+                            modulo 2^16-1
+``res_sums``                The quotient, write-row and encoded-row sums of
+                            lkb_res_check equal the sums of their inputs modulo
+                            2^16-1
+``res_settle``              The left side of the end check is taken only after
+                            its operands have held still for its six pipeline
+                            stages
+``res_decide``              A settled end check of an array operation fails
+                            exactly when the write residue and the left side
+                            differ modulo 2^16-1
+``pe_res_in``               The residue of an input word, kept in carry-save
+                            form, equals the word modulo 2^16-1
+``pe_res_in_sum``           The running sum of the input words and its snapshot
+                            at the last word equal the sums of their parts
+                            modulo 2^16-1
+``pe_res_out_shape``        The running sum of the output words is exactly the
+                            five 3:2 layers of lkb_mmpe_res over the previous
+                            sum and the link word
+``pe_res_delta``            The expected change of a pass equals the folded
+                            products less the quotient residue, stage by stage
+``pe_res_pass``             The pass check alarms exactly when the output
+                            residue differs from the input residue plus the
+                            change
+``pe_res_fix_n``            In the fix pass, \|N\| from the bus words and
+                            \|q_f\| from the multiplier registers are right
+                            modulo 2^16-1
+``pe_res_fix_acc_shape``    The fix pass's sum of T' starts at zero and is the
+                            five layers over the previous sum and the link word
+``pe_res_fix_last_shape``   The total of T' adds the last word, still in the
+                            link register, by the same five layers
+``pe_res_fix_total_shape``  The fix check's total is that total less the two
+                            halves of \|q_f\|·\|N\| and of the input sum, one
+                            complementing layer each
+``pe_res_fix_flag``         The fix check alarms exactly when its total is not
+                            zero modulo 2^16-1
+``pe_res_layer``            One 3:2 layer modulo 2^16-1, its carry rotated into
+                            bit 0, keeps the residue of its three inputs, for
+                            all inputs
+``pe_res_reduce``           The reduction by folding 16-bit digits, which the PE
+                            lemmas use in place of a remainder, equals the
+                            remainder modulo 2^16-1
+==========================  ====================================================
 
 The pieces compose as follows. A partial-product row of the PE is the word B
 or Ñ shifted and masked by one bit of a_i or q_i, so its parity is that bit
@@ -1550,65 +1596,107 @@ parities. The quotient adders agree (``qadd_agree``). The trees therefore
 compute T_(i+1) exactly, and the recurrence of ``design.rst`` holds word for
 word. Every residue in the PE and in lkb_resid is then a sum of 16-bit
 halves, and 2^16 is 1 modulo 2^16-1, so a word's residue is its value modulo
-2^16-1. The residue adders are exact (``res_add``, ``pe_res_words``), a
+2^16-1. The residue adders are exact (``res_add`` and the PE lemmas below), a
 folded product is the product of the residues (``res_fold``), and
 multiplication respects congruence, so the left side formed after settling
 (``res_settle``) is \|A\|·\|B\| + (\|Q\|·\|N'\| + \|q_f\|)·\|N\| modulo
 2^16-1, and the sums of the write stream give \|T'\| (``res_sums``). The
 array's identity 2^64·A·B + (Q·N' + 2^(32m)·q_f)·N = T'·2^(32m+64) reduces to
 equality of those two residues, so the check passes (``res_decide``). The
-same argument with the per-pass identity gives ``pe_res_pass`` and
-``pe_res_fix``. What is not proved is the composition itself: no proof runs
+same argument with the per-pass identity gives ``pe_res_pass`` and the fix
+check. What is not proved is the composition itself: no proof runs
 the PE, lkb_resid and the array together, the row parities above are read
 from the RTL, and the six-stage depth of the left side is read from
 lkb_res_check. Stated directly on lkb_res_check, the left side modulo
 2^16-1 with the multipliers inside did not finish in ten minutes with
 bitwuzla, which is why it is split into ``res_settle`` and ``res_fold``.
 
-The table gives the last run of every task on the current harnesses:
-``make formal-ci`` with ``FORMAL_JOBS=2`` (31 minutes of wall time), and
-the other tasks of ``seq.sby`` and ``checkers.sby`` started by hand with sby.
-The machine was shared and its load average stood at about 45 on eight
-cores throughout, so these run times are several times those of a quiet
-machine. An earlier run of the same lemmas, before the last changes to the
-harness files, took 7 to 106 s for each lemma of the trees, the adders and
-lkb_res_check, 332 and 592 s for ``pe_res_delta`` and ``pe_res_pass``, and
-27 to 324 s for each release-gating task. lkb_regs and ``seq_eqv`` were not
-run again, because neither their RTL nor their harnesses changed.
+The PE's word sums are split the same way. Stated directly, a running sum
+against plain arithmetic (the output sum, the sum of T' and the fix total) was
+left undecided by bitwuzla after 30 minutes in an earlier run. The output sum
+alone was still undecided after 8 minutes with bitwuzla and after 2 minutes
+with yices or abc pdr. Five carry-save layers that start
+from a free pair are, for the solver, two different adder trees to be shown
+equal. The parts that do finish keep their direct statement (``pe_res_in``,
+``pe_res_in_sum``, ``pe_res_fix_n`` and ``pe_res_fix_flag``). For the others
+the harness writes the layers of lkb_mmpe_res out again (``layer``,
+``word_into`` and ``pair_sub`` in ``dv/formal/lkb_pe_res_fv.sv``), and the
+``_shape`` tasks prove that each register or total is exactly those layers
+over its operands. ``pe_res_layer`` proves that one layer keeps the residue.
+The direct statements then follow by hand. Five layers over a pair p and a
+word with sum s and carry c give \|p\| + s_lo + s_hi + c_lo + c_hi + c_32,
+which is \|p\| + s + c modulo 2^16-1 because 2^16 is 1. A complementing
+layer adds ~y = 2^16-1-y for a 16-bit digit y, which is -y. So the input and
+output word residues are the conjunction of ``pe_res_in``,
+``pe_res_in_sum``, ``pe_res_out_shape`` and ``pe_res_layer``, and the fix
+check is the conjunction of the five ``pe_res_fix`` tasks and
+``pe_res_layer``, each through this short argument and not through the
+solver. A shape lemma fails on any change to the layers of lkb_mmpe_res, even
+one that keeps the residues, and then has to be written again.
 
-=======================  =================  ===========  ===================  =========
-Task                     Engine             Depth        Result               Run time
-=======================  =================  ===========  ===================  =========
-``open_verified``        smtbmc yices       unbounded    proved               318 s
-``open_no_fail``         smtbmc yices       unbounded    proved               320 s
-``open_count``           smtbmc yices       unbounded    proved               561 s
-``fail_status``          smtbmc yices       unbounded    proved               708 s
-``fail_cleared``         smtbmc yices       unbounded    proved               976 s
-``ok_opened``            smtbmc yices       unbounded    proved               895 s
-``reach_open``           abc bmc3           reach        reached, step 30     1109 s
-``reach_verify``         abc bmc3           -            not finished         -
-``layer_quiet_65``       smtbmc bitwuzla    unbounded    proved               155 s
-``layer_exact_65``       smtbmc bitwuzla    unbounded    proved               105 s
-``layer_exact_65_last``  smtbmc bitwuzla    unbounded    proved               307 s
-``layer_quiet_38``       smtbmc bitwuzla    unbounded    proved               152 s
-``layer_exact_38``       smtbmc bitwuzla    unbounded    proved               220 s
-``layer_quiet_35``       smtbmc bitwuzla    unbounded    proved               255 s
-``layer_exact_35``       smtbmc bitwuzla    unbounded    proved               266 s
-``acc_quiet``            smtbmc bitwuzla    unbounded    proved               543 s
-``acc_parity``           smtbmc bitwuzla    unbounded    proved               560 s
-``delay_quiet``          smtbmc bitwuzla    unbounded    proved               695 s
-``qadd_agree``           smtbmc bitwuzla    unbounded    proved               558 s
-``res_add``              smtbmc bitwuzla    unbounded    proved               562 s
-``res_fold``             smtbmc bitwuzla    unbounded    proved               870 s
-``res_sums``             smtbmc bitwuzla    unbounded    proved               660 s
-``res_settle``           smtbmc bitwuzla    unbounded    proved               707 s
-``res_decide``           smtbmc bitwuzla    unbounded    proved               716 s
-``pe_res_words``         smtbmc bitwuzla    -            not finished         -
-``pe_res_delta``         smtbmc bitwuzla    unbounded    proved               37 s
-``pe_res_pass``          smtbmc bitwuzla    unbounded    proved               1402 s
-``pe_res_fix``           smtbmc bitwuzla    -            not finished         -
-``pe_res_reduce``        smtbmc bitwuzla    unbounded    proved               377 s
-=======================  =================  ===========  ===================  =========
+The table gives the last run of ``make formal`` with ``FORMAL_JOBS=2`` on
+the current harnesses. Every task was decided and the target passed, in 1,654
+s (28 minutes) of wall time, ``formal-sva`` included (30,142 checks and 80
+cases). The machine was shared, with a load average of about 25 on eight
+cores. A task's run time is sby's elapsed time for it, which includes the
+time it waited for one of the two job slots. That is why the last ``pe_res``
+tasks show about 575 s. Run one at a time, the nine new ``pe_res`` tasks and
+``pe_res_delta`` took about three minutes together. A reachability task
+passes when its target is reached within the bound, and the step is the
+first at which it is.
+
+==========================  ========  ===============  =========  ================  ========
+Task                        File      Engine           Depth      Result            Run time
+==========================  ========  ===============  =========  ================  ========
+``jq_level``                regs      abc pdr          unbounded  proved            9 s
+``jq_response``             regs      abc pdr          unbounded  proved            12 s
+``jq_order``                regs      smtbmc yices     unbounded  proved            12 s
+``jq_stays``                regs      abc pdr          unbounded  proved            15 s
+``jq_no_phantom``           regs      abc pdr          unbounded  proved            14 s
+``cq_level``                regs      abc pdr          unbounded  proved            13 s
+``cq_start_room``           regs      abc pdr          unbounded  proved            16 s
+``cq_no_loss``              regs      abc pdr          unbounded  proved            16 s
+``cq_order``                regs      smtbmc yices     unbounded  proved            17 s
+``open_verified``           seq       smtbmc yices     unbounded  proved            182 s
+``open_no_fail``            seq       smtbmc yices     unbounded  proved            130 s
+``open_count``              seq       smtbmc yices     unbounded  proved            210 s
+``fail_status``             seq       smtbmc yices     unbounded  proved            275 s
+``fail_cleared``            seq       smtbmc yices     unbounded  proved            253 s
+``ok_opened``               seq       smtbmc yices     unbounded  proved            317 s
+``reach_open``              seq       abc bmc3         bound 60   reached, step 30  527 s
+``reach_verify``            seq       abc bmc3         bound 40   reached, step 32  486 s
+``layer_quiet_65``          checkers  smtbmc bitwuzla  unbounded  proved            41 s
+``layer_exact_65``          checkers  smtbmc bitwuzla  unbounded  proved            30 s
+``layer_exact_65_last``     checkers  smtbmc bitwuzla  unbounded  proved            82 s
+``layer_quiet_38``          checkers  smtbmc bitwuzla  unbounded  proved            40 s
+``layer_exact_38``          checkers  smtbmc bitwuzla  unbounded  proved            42 s
+``layer_quiet_35``          checkers  smtbmc bitwuzla  unbounded  proved            68 s
+``layer_exact_35``          checkers  smtbmc bitwuzla  unbounded  proved            59 s
+``acc_quiet``               checkers  smtbmc bitwuzla  unbounded  proved            129 s
+``acc_parity``              checkers  smtbmc bitwuzla  unbounded  proved            125 s
+``delay_quiet``             checkers  smtbmc bitwuzla  unbounded  proved            153 s
+``qadd_agree``              checkers  smtbmc bitwuzla  unbounded  proved            128 s
+``res_add``                 checkers  smtbmc bitwuzla  unbounded  proved            129 s
+``res_fold``                checkers  smtbmc bitwuzla  unbounded  proved            185 s
+``res_sums``                checkers  smtbmc bitwuzla  unbounded  proved            158 s
+``res_settle``              checkers  smtbmc bitwuzla  unbounded  proved            156 s
+``res_decide``              checkers  smtbmc bitwuzla  unbounded  proved            159 s
+``pe_res_in``               checkers  smtbmc bitwuzla  unbounded  proved            221 s
+``pe_res_in_sum``           checkers  smtbmc bitwuzla  unbounded  proved            293 s
+``pe_res_out_shape``        checkers  smtbmc bitwuzla  unbounded  proved            222 s
+``pe_res_delta``            checkers  smtbmc bitwuzla  unbounded  proved            229 s
+``pe_res_pass``             checkers  smtbmc bitwuzla  unbounded  proved            667 s
+``pe_res_fix_n``            checkers  smtbmc bitwuzla  unbounded  proved            573 s
+``pe_res_fix_acc_shape``    checkers  smtbmc bitwuzla  unbounded  proved            576 s
+``pe_res_fix_last_shape``   checkers  smtbmc bitwuzla  unbounded  proved            574 s
+``pe_res_fix_total_shape``  checkers  smtbmc bitwuzla  unbounded  proved            577 s
+``pe_res_fix_flag``         checkers  smtbmc bitwuzla  unbounded  proved            580 s
+``pe_res_layer``            checkers  smtbmc bitwuzla  unbounded  proved            579 s
+``pe_res_reduce``           checkers  smtbmc bitwuzla  unbounded  proved            680 s
+``prove``                   seq_eqv   smtbmc yices     unbounded  proved            253 s
+``prove_full``              seq_eqv   smtbmc yices     unbounded  proved            244 s
+``negative``                seq_eqv   abc bmc3         bound 20   reached, step 5   275 s
+==========================  ========  ===============  =========  ================  ========
 
 The third harness, ``seq_eqv``, shows that mutant row 29 changes no output
 of lkb_seq_step. It is a miter of lkb_seq_step against a copy with the
@@ -1631,3 +1719,32 @@ of lkb_res_check at 5 instead of 6, ``res_settle`` fails. On a copy of
 lkb_regs without the full check on submission, ``jq_response`` fails, and
 with the FIFO head read one entry late ``jq_order`` and ``cq_order`` are left
 undecided, which ``make formal`` reports as a failure.
+
+The tasks that changed were checked the same way. Each fault below is a
+deliberate test bug, applied to a copy of ``rtl/`` (the last one to a copy of
+the harness) and run once with sby on the committed ``.sby`` files. None of
+them is part of the product.
+
+=================================================  ==========================  ===========================
+Planted fault                                      Task                        Result
+=================================================  ==========================  ===========================
+The last layer of ``res_word_into`` adds 0         ``pe_res_in``,              fails at step 2 (each)
+instead of carry bit 32                            ``pe_res_out_shape``,
+                                                   ``pe_res_fix_acc_shape``,
+                                                   ``pe_res_fix_last_shape``
+The fix total subtracts the low half of the        ``pe_res_fix_total_shape``  fails at step 2
+input sum twice
+``res_pair_zero`` without the zero pair            ``pe_res_fix_flag``         fails at step 2
+\|q_f\| takes the low half of q_i twice            ``pe_res_fix_n``            fails at step 2
+The input sum starts from zero instead of the      ``pe_res_in_sum``           induction fails, unproved
+first word
+The harness's ``layer`` without the rotation of    ``pe_res_layer``            fails at step 2
+its carry
+The rollback after a failed verification ends      ``reach_verify``            not reached within depth 40
+with FAULT instead of VERIFY
+=================================================  ==========================  ===========================
+
+A first choice of fault for ``pe_res_fix_flag``, ``res_pair_zero`` without
+the all-ones pair, left it proved. A layer's sum and carry are both all ones
+only when its three inputs are, and the layer that ends the sum of T' adds
+a digit of 0 or 1, so the fix total can never be the all-ones pair.
