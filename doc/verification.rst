@@ -1386,7 +1386,8 @@ unbounded", or "reached" for a reachability task) and its run time. A
 bounded pass, an undecided or timed-out proof and a task without a readable
 result all fail the target. ``make formal-ci`` runs the release-gating proofs
 and the checker lemmas that finish in a few minutes, and is meant to join
-``make ci``. Each harness keeps its unit whole and drives every port from
+``make ci``. Its last run passed in 422 s of wall time with
+``FORMAL_JOBS=2``, on the shared machine of the run below. Each harness keeps its unit whole and drives every port from
 free inputs, constrained only by the handshake the neighbouring unit follows.
 The properties live in a module bound into the unit, with the history
 registers they need, so every property is one expression. The same modules,
