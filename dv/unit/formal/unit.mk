@@ -3,7 +3,16 @@
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 3600
 SBY ?= sby
+
+# sby keeps a job slot for every task that fails and hangs once none is left, so each
+# task runs in an sby call of its own, FORMAL_JOBS of them at a time. A task that
+# outlives FORMAL_TIMEOUT seconds leaves no result, which the summary counts as a
+# failure. Arguments: the .sby file and its tasks.
+formal_each = printf '%s\n' $(2) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	'timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 1 -d $(FORMAL_BUILD)/$(basename $(1))_{} $(1) {} \
+	> $(FORMAL_BUILD)/$(basename $(1))_{}.log 2>&1'
 
 .PHONY: formal formal-ci formal-regs formal-seq formal-checkers formal-eqv formal-sva
 
@@ -26,28 +35,23 @@ FORMAL_SPACE := $(subst x, ,x)
 
 formal-ci:
 	@mkdir -p $(FORMAL_BUILD)
-	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/seq seq.sby $(FORMAL_CI_SEQ) \
-		> $(FORMAL_BUILD)/seq_ci.log 2>&1
-	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/checkers checkers.sby \
-		$(FORMAL_CI_CHECKERS) > $(FORMAL_BUILD)/checkers_ci.log 2>&1
+	-cd $(FORMAL_DIR) && $(call formal_each,seq.sby,$(FORMAL_CI_SEQ))
+	-cd $(FORMAL_DIR) && $(call formal_each,checkers.sby,$(FORMAL_CI_CHECKERS))
 	python3 $(FORMAL_DIR)/summary.py $(FORMAL_BUILD) \
 		$(FORMAL_DIR)/seq.sby:$(subst $(FORMAL_SPACE),$(FORMAL_COMMA),$(FORMAL_CI_SEQ)) \
 		$(FORMAL_DIR)/checkers.sby:$(subst $(FORMAL_SPACE),$(FORMAL_COMMA),$(FORMAL_CI_CHECKERS))
 
 formal-regs:
 	@mkdir -p $(FORMAL_BUILD)
-	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/regs regs.sby \
-		> $(FORMAL_BUILD)/regs.log 2>&1
+	-cd $(FORMAL_DIR) && $(call formal_each,regs.sby,$$($(SBY) --dumptasks regs.sby))
 
 formal-seq:
 	@mkdir -p $(FORMAL_BUILD)
-	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/seq seq.sby \
-		> $(FORMAL_BUILD)/seq.log 2>&1
+	-cd $(FORMAL_DIR) && $(call formal_each,seq.sby,$$($(SBY) --dumptasks seq.sby))
 
 formal-checkers:
 	@mkdir -p $(FORMAL_BUILD)
-	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/checkers checkers.sby \
-		> $(FORMAL_BUILD)/checkers.log 2>&1
+	-cd $(FORMAL_DIR) && $(call formal_each,checkers.sby,$$($(SBY) --dumptasks checkers.sby))
 
 # Mutant row 29 against the product, from reset. mutants.py writes the mutant
 # and a control copy whose step 83 names TMP0 under the build folder, and the
@@ -61,8 +65,7 @@ formal-eqv:
 	python3 scripts/mutants.py copy --ids 29 --out $(EQV_BUILD)/mutant > /dev/null
 	python3 scripts/mutants.py copy --ids 29 --out $(EQV_BUILD)/control --new "$(EQV_CONTROL)" > /dev/null
 	cp $(FORMAL_DIR)/seq_eqv.sby $(FORMAL_DIR)/lkb_seq_step_eqv.sv $(EQV_BUILD)/
-	-cd $(EQV_BUILD) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/seq_eqv seq_eqv.sby \
-		> $(FORMAL_BUILD)/seq_eqv.log 2>&1
+	-cd $(EQV_BUILD) && $(call formal_each,seq_eqv.sby,$$($(SBY) --dumptasks seq_eqv.sby))
 
 # The unit testbenches with the property modules bound in
 FORMAL_REGS_SRC := $(RTL_DIR)/lkb_regs.v $(RTL_DIR)/lkb_axil_slave.v $(RTL_DIR)/lkb_axi_window.v \
