@@ -1384,9 +1384,13 @@ Formal
 prints one line per property with its engine, its result ("proved,
 unbounded", or "reached" for a reachability task) and its run time. A
 bounded pass, an undecided or timed-out proof and a task without a readable
-result all fail the target. ``make formal-ci`` runs the release-gating proofs
+result all fail the target. Every task runs in an sby call of its own,
+``FORMAL_JOBS`` at a time and each under a limit of ``FORMAL_TIMEOUT``
+seconds (3,600 unless set). We do not hand sby several tasks at once because
+this version keeps a job slot for every task that fails and then hangs once
+no slot is left, which the first planted fault below ran into. ``make formal-ci`` runs the release-gating proofs
 and the checker lemmas that finish in a few minutes, and is meant to join
-``make ci``. Its last run passed in 422 s of wall time with
+``make ci``. Its last run passed in 304 s of wall time with
 ``FORMAL_JOBS=2``, on the shared machine of the run below. Each harness keeps its unit whole and drives every port from
 free inputs, constrained only by the handshake the neighbouring unit follows.
 The properties live in a module bound into the unit, with the history
@@ -1636,67 +1640,64 @@ solver. A shape lemma fails on any change to the layers of lkb_mmpe_res, even
 one that keeps the residues, and then has to be written again.
 
 The table gives the last run of ``make formal`` with ``FORMAL_JOBS=2`` on
-the current harnesses. Every task was decided and the target passed, in 1,654
-s (28 minutes) of wall time, ``formal-sva`` included (30,142 checks and 80
-cases). The machine was shared, with a load average of about 25 on eight
-cores. A task's run time is sby's elapsed time for it, which includes the
-time it waited for one of the two job slots. That is why the last ``pe_res``
-tasks show about 575 s. Run one at a time, the nine new ``pe_res`` tasks and
-``pe_res_delta`` took about three minutes together. A reachability task
-passes when its target is reached within the bound, and the step is the
-first at which it is.
+the current harnesses. Every task was decided and the target passed, in 1,049
+s (18 minutes) of wall time, ``formal-sva`` included (30,142 checks and 80
+cases). The machine was shared, with a load average of about 23 on eight
+cores. A task's run time is sby's elapsed time for its own call, front end
+included. A reachability task passes when its target is reached within the
+bound, and the step is the first at which it is.
 
 ==========================  ========  ===============  =========  ================  ========
 Task                        File      Engine           Depth      Result            Run time
 ==========================  ========  ===============  =========  ================  ========
-``jq_level``                regs      abc pdr          unbounded  proved            9 s
-``jq_response``             regs      abc pdr          unbounded  proved            12 s
-``jq_order``                regs      smtbmc yices     unbounded  proved            12 s
-``jq_stays``                regs      abc pdr          unbounded  proved            15 s
-``jq_no_phantom``           regs      abc pdr          unbounded  proved            14 s
-``cq_level``                regs      abc pdr          unbounded  proved            13 s
-``cq_start_room``           regs      abc pdr          unbounded  proved            16 s
-``cq_no_loss``              regs      abc pdr          unbounded  proved            16 s
-``cq_order``                regs      smtbmc yices     unbounded  proved            17 s
-``open_verified``           seq       smtbmc yices     unbounded  proved            182 s
-``open_no_fail``            seq       smtbmc yices     unbounded  proved            130 s
-``open_count``              seq       smtbmc yices     unbounded  proved            210 s
-``fail_status``             seq       smtbmc yices     unbounded  proved            275 s
-``fail_cleared``            seq       smtbmc yices     unbounded  proved            253 s
-``ok_opened``               seq       smtbmc yices     unbounded  proved            317 s
-``reach_open``              seq       abc bmc3         bound 60   reached, step 30  527 s
-``reach_verify``            seq       abc bmc3         bound 40   reached, step 32  486 s
-``layer_quiet_65``          checkers  smtbmc bitwuzla  unbounded  proved            41 s
-``layer_exact_65``          checkers  smtbmc bitwuzla  unbounded  proved            30 s
-``layer_exact_65_last``     checkers  smtbmc bitwuzla  unbounded  proved            82 s
-``layer_quiet_38``          checkers  smtbmc bitwuzla  unbounded  proved            40 s
-``layer_exact_38``          checkers  smtbmc bitwuzla  unbounded  proved            42 s
-``layer_quiet_35``          checkers  smtbmc bitwuzla  unbounded  proved            68 s
-``layer_exact_35``          checkers  smtbmc bitwuzla  unbounded  proved            59 s
-``acc_quiet``               checkers  smtbmc bitwuzla  unbounded  proved            129 s
-``acc_parity``              checkers  smtbmc bitwuzla  unbounded  proved            125 s
-``delay_quiet``             checkers  smtbmc bitwuzla  unbounded  proved            153 s
-``qadd_agree``              checkers  smtbmc bitwuzla  unbounded  proved            128 s
-``res_add``                 checkers  smtbmc bitwuzla  unbounded  proved            129 s
-``res_fold``                checkers  smtbmc bitwuzla  unbounded  proved            185 s
-``res_sums``                checkers  smtbmc bitwuzla  unbounded  proved            158 s
-``res_settle``              checkers  smtbmc bitwuzla  unbounded  proved            156 s
-``res_decide``              checkers  smtbmc bitwuzla  unbounded  proved            159 s
-``pe_res_in``               checkers  smtbmc bitwuzla  unbounded  proved            221 s
-``pe_res_in_sum``           checkers  smtbmc bitwuzla  unbounded  proved            293 s
-``pe_res_out_shape``        checkers  smtbmc bitwuzla  unbounded  proved            222 s
-``pe_res_delta``            checkers  smtbmc bitwuzla  unbounded  proved            229 s
-``pe_res_pass``             checkers  smtbmc bitwuzla  unbounded  proved            667 s
-``pe_res_fix_n``            checkers  smtbmc bitwuzla  unbounded  proved            573 s
-``pe_res_fix_acc_shape``    checkers  smtbmc bitwuzla  unbounded  proved            576 s
-``pe_res_fix_last_shape``   checkers  smtbmc bitwuzla  unbounded  proved            574 s
-``pe_res_fix_total_shape``  checkers  smtbmc bitwuzla  unbounded  proved            577 s
-``pe_res_fix_flag``         checkers  smtbmc bitwuzla  unbounded  proved            580 s
-``pe_res_layer``            checkers  smtbmc bitwuzla  unbounded  proved            579 s
-``pe_res_reduce``           checkers  smtbmc bitwuzla  unbounded  proved            680 s
-``prove``                   seq_eqv   smtbmc yices     unbounded  proved            253 s
-``prove_full``              seq_eqv   smtbmc yices     unbounded  proved            244 s
-``negative``                seq_eqv   abc bmc3         bound 20   reached, step 5   275 s
+``jq_level``                regs      abc pdr          unbounded  proved            2 s
+``jq_response``             regs      abc pdr          unbounded  proved            2 s
+``jq_order``                regs      smtbmc yices     unbounded  proved            2 s
+``jq_stays``                regs      abc pdr          unbounded  proved            2 s
+``jq_no_phantom``           regs      abc pdr          unbounded  proved            2 s
+``cq_level``                regs      abc pdr          unbounded  proved            1 s
+``cq_start_room``           regs      abc pdr          unbounded  proved            2 s
+``cq_no_loss``              regs      abc pdr          unbounded  proved            2 s
+``cq_order``                regs      smtbmc yices     unbounded  proved            2 s
+``open_verified``           seq       smtbmc yices     unbounded  proved            41 s
+``open_no_fail``            seq       smtbmc yices     unbounded  proved            32 s
+``open_count``              seq       smtbmc yices     unbounded  proved            55 s
+``fail_status``             seq       smtbmc yices     unbounded  proved            66 s
+``fail_cleared``            seq       smtbmc yices     unbounded  proved            36 s
+``ok_opened``               seq       smtbmc yices     unbounded  proved            46 s
+``reach_open``              seq       abc bmc3         bound 60   reached, step 30  195 s
+``reach_verify``            seq       abc bmc3         bound 40   reached, step 32  138 s
+``layer_quiet_65``          checkers  smtbmc bitwuzla  unbounded  proved            20 s
+``layer_exact_65``          checkers  smtbmc bitwuzla  unbounded  proved            4 s
+``layer_exact_65_last``     checkers  smtbmc bitwuzla  unbounded  proved            33 s
+``layer_quiet_38``          checkers  smtbmc bitwuzla  unbounded  proved            5 s
+``layer_exact_38``          checkers  smtbmc bitwuzla  unbounded  proved            2 s
+``layer_quiet_35``          checkers  smtbmc bitwuzla  unbounded  proved            5 s
+``layer_exact_35``          checkers  smtbmc bitwuzla  unbounded  proved            1 s
+``acc_quiet``               checkers  smtbmc bitwuzla  unbounded  proved            53 s
+``acc_parity``              checkers  smtbmc bitwuzla  unbounded  proved            8 s
+``delay_quiet``             checkers  smtbmc bitwuzla  unbounded  proved            5 s
+``qadd_agree``              checkers  smtbmc bitwuzla  unbounded  proved            2 s
+``res_add``                 checkers  smtbmc bitwuzla  unbounded  proved            1 s
+``res_fold``                checkers  smtbmc bitwuzla  unbounded  proved            34 s
+``res_sums``                checkers  smtbmc bitwuzla  unbounded  proved            2 s
+``res_settle``              checkers  smtbmc bitwuzla  unbounded  proved            1 s
+``res_decide``              checkers  smtbmc bitwuzla  unbounded  proved            1 s
+``pe_res_in``               checkers  smtbmc bitwuzla  unbounded  proved            46 s
+``pe_res_in_sum``           checkers  smtbmc bitwuzla  unbounded  proved            56 s
+``pe_res_out_shape``        checkers  smtbmc bitwuzla  unbounded  proved            2 s
+``pe_res_delta``            checkers  smtbmc bitwuzla  unbounded  proved            5 s
+``pe_res_pass``             checkers  smtbmc bitwuzla  unbounded  proved            299 s
+``pe_res_fix_n``            checkers  smtbmc bitwuzla  unbounded  proved            3 s
+``pe_res_fix_acc_shape``    checkers  smtbmc bitwuzla  unbounded  proved            2 s
+``pe_res_fix_last_shape``   checkers  smtbmc bitwuzla  unbounded  proved            1 s
+``pe_res_fix_total_shape``  checkers  smtbmc bitwuzla  unbounded  proved            1 s
+``pe_res_fix_flag``         checkers  smtbmc bitwuzla  unbounded  proved            2 s
+``pe_res_layer``            checkers  smtbmc bitwuzla  unbounded  proved            2 s
+``pe_res_reduce``           checkers  smtbmc bitwuzla  unbounded  proved            75 s
+``prove``                   seq_eqv   smtbmc yices     unbounded  proved            160 s
+``prove_full``              seq_eqv   smtbmc yices     unbounded  proved            163 s
+``negative``                seq_eqv   abc bmc3         bound 20   reached, step 5   31 s
 ==========================  ========  ===============  =========  ================  ========
 
 The third harness, ``seq_eqv``, shows that mutant row 29 changes no output
