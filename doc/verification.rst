@@ -1381,28 +1381,28 @@ Formal
 ------
 
 ``make formal`` runs SymbiYosys on four harnesses under ``dv/formal/`` and
-prints one line per property with its engine, its result ("proved,
-unbounded", or "reached" for a reachability task) and its run time. A
-bounded pass, an undecided or timed-out proof and a task without a readable
-result all fail the target. Every task runs in an sby call of its own,
-``FORMAL_JOBS`` at a time and each under a limit of ``FORMAL_TIMEOUT``
-seconds (3,600 unless set). We do not hand sby several tasks at once because
-this version keeps a job slot for every task that fails and then hangs once
-no slot is left, which the first planted fault below ran into. ``make formal-ci`` runs the release-gating proofs
-and the checker lemmas that finish in a few minutes, and is meant to join
-``make ci``. Its last run passed in 304 s of wall time with
-``FORMAL_JOBS=2``, on the shared machine of the run below. Each harness keeps its unit whole and drives every port from
-free inputs, constrained only by the handshake the neighbouring unit follows.
-The properties live in a module bound into the unit, with the history
-registers they need, so every property is one expression. The same modules,
-with ``FORMAL`` undefined, state them as concurrent SVA: those of lkb_seq in
-``rtl/checkers/lkb_formal_mirror_chk.sv``, those of the PE in
-``lkb_formal_pe_chk.sv`` and those of lkb_resid in ``lkb_formal_res_chk.sv``,
-and every top-level test runs them. ``make formal-sva`` also binds the
-lkb_regs and lkb_seq properties into the ``test-regs`` and ``test-seq``
-testbenches, where both pass on seed 1 (30,142 checks and 80 cases). The
-reduced top-level tests of ``test-top`` and ``test-top-retry`` pass with the
-new checkers bound in.
+prints one line per property with its engine, its result ("proved, unbounded",
+or "reached" for a reachability task) and its run time. A bounded pass, an
+undecided or timed-out proof and a task without a readable result all fail the
+target. Every task runs in an sby call of its own, ``FORMAL_JOBS`` at a time
+and each under a limit of ``FORMAL_TIMEOUT`` seconds (3,600 unless set). We do
+not hand sby several tasks at once because this version keeps a job slot for
+every task that fails and then hangs once no slot is left, which the first
+planted fault below ran into. ``make formal-ci`` runs the release-gating
+proofs and the checker lemmas that finish in a few minutes, and is meant to
+join ``make ci``. Its last run passed in 304 s of wall time with
+``FORMAL_JOBS=2``, on the shared machine of the run below. Each harness keeps
+its unit whole and drives every port from free inputs, constrained only by the
+handshake the neighbouring unit follows. The properties live in a module bound
+into the unit, with the history registers they need, so every property is one
+expression. The same modules, with ``FORMAL`` undefined, state them as
+concurrent SVA: those of lkb_seq in ``rtl/checkers/lkb_formal_mirror_chk.sv``,
+those of the PE in ``lkb_formal_pe_chk.sv`` and those of lkb_resid in
+``lkb_formal_res_chk.sv``, and every top-level test runs them.
+``make formal-sva`` also binds the lkb_regs and lkb_seq properties into the
+``test-regs`` and ``test-seq`` testbenches, where both pass on seed 1 (30,142
+checks and 80 cases). The reduced top-level tests of ``test-top`` and
+``test-top-retry`` pass with the new checkers bound in.
 
 lkb_regs is proved with the AXI4-Lite and AXI4 ports entirely free and an
 abstract sequencer in place of lkb_seq. The abstract sequencer takes a job
@@ -1504,15 +1504,15 @@ that the bounded search reaches that depth:
   low).
 
 A trace under narrower inputs is still a trace of the harness, so these
-assumptions can only make the search miss a completion, never invent one.
-The commit, the retry, ``fadd_done`` and the end of the slot clear stay free.
-With only the original assumptions, an earlier search had covered 23 steps
-after about 50 minutes, and with the descriptor fixed as well it had not got
-past step 26 after 9 minutes.
-Both tasks are written as assertions that are expected to fail, because this
-version of yosys-witness cannot turn abc's counterexample into a trace
-(``aigsmt none``). ``reach_open`` searches to depth 60 and ``reach_verify``
-to depth 40, and either fails ``make formal`` if its target is not reached.
+assumptions can only make the search miss a completion, never invent one. The
+commit, the retry, ``fadd_done`` and the end of the slot clear stay free. With
+only the original assumptions, an earlier search had covered 23 steps after
+about 50 minutes, and with the descriptor fixed as well it had not got past
+step 26 after 9 minutes. Both tasks are written as assertions that are
+expected to fail, because this version of yosys-witness cannot turn abc's
+counterexample into a trace (``aigsmt none``). ``reach_open`` searches to
+depth 60 and ``reach_verify`` to depth 40, and either fails ``make formal`` if
+its target is not reached.
 
 Checker soundness
 ~~~~~~~~~~~~~~~~~
