@@ -1326,9 +1326,13 @@ not built yet, or a weakness found by a probe or by reasoning.
   (Formal), so it shows that the harness reaches a failed verification for
   that job, not for every kind of job.
 - The all-ones pair in ``res_pair_zero`` of lkb_mmpe_res can never reach the
-  fix check. ``pe_res_fix_flag`` stays proved with that term removed, and the
-  same reasoning holds for the pass check, so a stuck-at-0 fault on the term
-  changes nothing that any test can see.
+  fix check, and ``pe_res_fix_flag`` stays proved with that term removed.
+  With it removed, ``pe_res_pass`` fails at step 2, but only because the
+  harness checks a pass whose output sum was never written and still holds
+  its unreset value of all ones. The PE checks a pass only after its output
+  words, and five layers never give all ones, so a stuck-at-0 fault on the
+  term is very likely invisible to every test. That last step is argued, not
+  proved.
 - The netlist check treats a kept module's inputs as live, so a constant
   driven into it from the parent is not seen, and it shows that both copies
   of a pair exist, not that their compare reads them.
@@ -1749,4 +1753,5 @@ with FAULT instead of VERIFY
 A first choice of fault for ``pe_res_fix_flag``, ``res_pair_zero`` without
 the all-ones pair, left it proved. A layer's sum and carry are both all ones
 only when its three inputs are, and the layer that ends the sum of T' adds
-a digit of 0 or 1, so the fix total can never be the all-ones pair.
+a digit of 0 or 1, so the fix total can never be the all-ones pair (see
+Known issues for the pass check).
