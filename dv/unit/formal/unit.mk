@@ -3,7 +3,16 @@
 FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(abspath $(BUILD))/formal
 FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 3600
 SBY ?= sby
+
+# sby keeps a job slot for every task that fails and hangs once none is left, so each
+# task runs in an sby call of its own, FORMAL_JOBS of them at a time. A task that
+# outlives FORMAL_TIMEOUT seconds leaves no result, which the summary counts as a
+# failure. Arguments: the .sby file and its tasks.
+formal_each = printf '%s\n' $(2) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	'timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 1 -d $(FORMAL_BUILD)/$(basename $(1))_{} $(1) {} \
+	> $(FORMAL_BUILD)/$(basename $(1))_{}.log 2>&1'
 
 .PHONY: formal formal-ci formal-regs formal-seq formal-checkers formal-eqv formal-sva
 
@@ -13,39 +22,36 @@ formal: formal-regs formal-seq formal-checkers formal-eqv formal-sva
 		$(FORMAL_DIR)/checkers.sby $(FORMAL_DIR)/seq_eqv.sby
 
 # The proofs that finish in a few minutes: the release gating of lkb_seq and the
-# checker lemmas of the trees and of lkb_resid. Reachability, lkb_regs, the PE
-# residue lemmas and the mutant equivalence stay in formal.
+# checker lemmas of the trees, of lkb_resid and of the PE's residues. Reachability,
+# lkb_regs, the PE's pass check and digit folding and the mutant equivalence stay in
+# formal.
 FORMAL_CI_SEQ := open_verified open_no_fail open_count fail_status fail_cleared ok_opened
 FORMAL_CI_CHECKERS := layer_quiet_65 layer_exact_65 layer_exact_65_last layer_quiet_38 layer_exact_38 \
 	layer_quiet_35 layer_exact_35 acc_quiet acc_parity delay_quiet qadd_agree res_add res_fold res_sums \
-	res_settle res_decide
+	res_settle res_decide pe_res_in pe_res_in_sum pe_res_out_shape pe_res_delta pe_res_fix_n \
+	pe_res_fix_acc_shape pe_res_fix_last_shape pe_res_fix_total_shape pe_res_fix_flag pe_res_layer
 FORMAL_COMMA := ,
 FORMAL_SPACE := $(subst x, ,x)
 
 formal-ci:
 	@mkdir -p $(FORMAL_BUILD)
-	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/seq seq.sby $(FORMAL_CI_SEQ) \
-		> $(FORMAL_BUILD)/seq_ci.log 2>&1
-	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/checkers checkers.sby \
-		$(FORMAL_CI_CHECKERS) > $(FORMAL_BUILD)/checkers_ci.log 2>&1
+	-cd $(FORMAL_DIR) && $(call formal_each,seq.sby,$(FORMAL_CI_SEQ))
+	-cd $(FORMAL_DIR) && $(call formal_each,checkers.sby,$(FORMAL_CI_CHECKERS))
 	python3 $(FORMAL_DIR)/summary.py $(FORMAL_BUILD) \
 		$(FORMAL_DIR)/seq.sby:$(subst $(FORMAL_SPACE),$(FORMAL_COMMA),$(FORMAL_CI_SEQ)) \
 		$(FORMAL_DIR)/checkers.sby:$(subst $(FORMAL_SPACE),$(FORMAL_COMMA),$(FORMAL_CI_CHECKERS))
 
 formal-regs:
 	@mkdir -p $(FORMAL_BUILD)
-	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/regs regs.sby \
-		> $(FORMAL_BUILD)/regs.log 2>&1
+	-cd $(FORMAL_DIR) && $(call formal_each,regs.sby,$$($(SBY) --dumptasks regs.sby))
 
 formal-seq:
 	@mkdir -p $(FORMAL_BUILD)
-	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/seq seq.sby \
-		> $(FORMAL_BUILD)/seq.log 2>&1
+	-cd $(FORMAL_DIR) && $(call formal_each,seq.sby,$$($(SBY) --dumptasks seq.sby))
 
 formal-checkers:
 	@mkdir -p $(FORMAL_BUILD)
-	-cd $(FORMAL_DIR) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/checkers checkers.sby \
-		> $(FORMAL_BUILD)/checkers.log 2>&1
+	-cd $(FORMAL_DIR) && $(call formal_each,checkers.sby,$$($(SBY) --dumptasks checkers.sby))
 
 # Mutant row 29 against the product, from reset. mutants.py writes the mutant
 # and a control copy whose step 83 names TMP0 under the build folder, and the
@@ -59,8 +65,7 @@ formal-eqv:
 	python3 scripts/mutants.py copy --ids 29 --out $(EQV_BUILD)/mutant > /dev/null
 	python3 scripts/mutants.py copy --ids 29 --out $(EQV_BUILD)/control --new "$(EQV_CONTROL)" > /dev/null
 	cp $(FORMAL_DIR)/seq_eqv.sby $(FORMAL_DIR)/lkb_seq_step_eqv.sv $(EQV_BUILD)/
-	-cd $(EQV_BUILD) && $(SBY) -f -j $(FORMAL_JOBS) --prefix $(FORMAL_BUILD)/seq_eqv seq_eqv.sby \
-		> $(FORMAL_BUILD)/seq_eqv.log 2>&1
+	-cd $(EQV_BUILD) && $(call formal_each,seq_eqv.sby,$$($(SBY) --dumptasks seq_eqv.sby))
 
 # The unit testbenches with the property modules bound in
 FORMAL_REGS_SRC := $(RTL_DIR)/lkb_regs.v $(RTL_DIR)/lkb_axil_slave.v $(RTL_DIR)/lkb_axi_window.v \
