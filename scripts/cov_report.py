@@ -37,11 +37,14 @@ def merge(tool, files, out):
     subprocess.run([tool, "--write", out] + files, check=True, stdout=subprocess.DEVNULL)
 
 
-def read_table(path, width):
-    """Tab-separated rows of a notes file; the last column may hold tabs."""
+def read_table(path, width, scope):
+    """Tab-separated rows of a notes file; the last column may hold tabs. A
+    first column that starts with ci: or full: holds for that run only."""
     rows = []
-    if not path or not os.path.exists(path):
+    if not path:
         return rows
+    if not os.path.exists(path):
+        raise SystemExit(f"cov_report: notes file {path} is missing")
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             if not line.strip() or line.startswith("#"):
@@ -49,6 +52,11 @@ def read_table(path, width):
             parts = line.rstrip("\n").split("\t", width - 1)
             if len(parts) != width:
                 raise SystemExit(f"cov_report: {path}: bad row: {line.strip()}")
+            only, colon, rest = parts[0].partition(":")
+            if colon and only in ("ci", "full"):
+                if only != scope:
+                    continue
+                parts[0] = rest
             rows.append(parts)
     return rows
 
@@ -74,7 +82,7 @@ def expand_lines(spec):
     return lines
 
 
-def line_report(merged, rtl, notes_path, out):
+def line_report(merged, rtl, notes_path, out, scope):
     # Points of every instance and every run with the same place are one point
     points = {}
     spans = {}
@@ -96,7 +104,7 @@ def line_report(merged, rtl, notes_path, out):
             sources[module] = handle.read().split("\n")
 
     notes = {}
-    for module, line, reason in read_table(notes_path, 3):
+    for module, line, reason in read_table(notes_path, 3, scope):
         notes[(module, int(line))] = reason
 
     # A source line is hit when a point that holds it is hit
@@ -143,15 +151,20 @@ def line_report(merged, rtl, notes_path, out):
             reason = "NO REASON RECORDED"
         lines.append(f"{module}:{line} {kind} (lines {where}): {text}")
         lines.append(f"    {reason}")
+    # A reason must name a point that no run reached, in a module that was measured
     missed_places = {(m, l) for m, l, _, _ in missed}
+    stale = 0
     for module, line in sorted(notes):
-        if module in point_totals and (module, line) not in missed_places:
-            lines.append(f"note for {module}:{line} names a point that is covered or gone")
+        if (module, line) not in missed_places:
+            stale += 1
+            state = "covered" if module in point_totals else "in no measured module"
+            lines.append(f"STALE REASON for {module}:{line}: the point is {state} or gone")
     lines.append("")
-    lines.append(f"{len(missed)} uncovered points, {unexplained} with no reason recorded")
+    lines.append(f"{len(missed)} uncovered points, {unexplained} with no reason recorded, "
+                 f"{stale} stale reasons")
     with open(os.path.join(out, "lines.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines) + "\n")
-    return lines, unexplained
+    return lines, unexplained + stale
 
 
 def bin_hits(merged):
@@ -168,9 +181,9 @@ def bin_hits(merged):
     return hits
 
 
-def bin_report(groups, notes_path, out):
+def bin_report(groups, notes_path, out, scope):
     # A note names a bin or a pattern of bins, and the first match gives the reason
-    notes = read_table(notes_path, 2)
+    notes = read_table(notes_path, 2, scope)
     names = sorted({name for _, hits in groups for name in hits})
     header = f"{'bin':<52}" + "".join(f" {label:>9}" for label, _ in groups) + f" {'total':>9}"
     lines = ["Functional coverage: hits of every bin", "", header]
@@ -203,12 +216,20 @@ def bin_report(groups, notes_path, out):
             short = [name.replace("cg_alarm.x_source_phase_flight.", "").replace("_x_", "/")
                      for name in members]
             handle.write(f"- {reason} ({len(members)}): " + ", ".join(f"``{n}``" for n in short) + "\n")
+    # A note that gives the reason of no hole is stale: its bins were hit, or are gone
+    used = {next((pattern for pattern, _ in notes if fnmatch.fnmatchcase(name, pattern)), None)
+            for name in holes}
+    stale = 0
+    for pattern, _ in notes:
+        if pattern not in used:
+            stale += 1
+            lines.append(f"STALE REASON for {pattern}: it gives the reason of no hole")
     lines.append("")
     lines.append(f"{len(names)} bins, {len(names) - len(holes)} hit, {len(holes)} holes, "
-                 f"{unexplained} holes with no reason recorded")
+                 f"{unexplained} holes with no reason recorded, {stale} stale reasons")
     with open(os.path.join(out, "bins.txt"), "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines) + "\n")
-    return lines, names
+    return lines, names, unexplained + stale
 
 
 def rst_table(header, rows):
@@ -285,6 +306,8 @@ def main():
     parser.add_argument("--rtl", default="rtl")
     parser.add_argument("--lines", help="reasons for uncovered lines: module, line, reason")
     parser.add_argument("--bins", help="reasons for holes: bin, reason")
+    parser.add_argument("--scope", choices=("ci", "full"), default="ci",
+                        help="which run is reported, for notes that hold for one run only")
     args = parser.parse_args()
 
     out = os.path.join(args.build, "report")
@@ -304,8 +327,8 @@ def main():
         else:
             groups.append((label, {}))
 
-    lines, unexplained_lines = line_report(merged, args.rtl, args.lines, out)
-    bins, names = bin_report(groups, args.bins, out)
+    lines, bad_lines = line_report(merged, args.rtl, args.lines, out, args.scope)
+    bins, names, bad_bins = bin_report(groups, args.bins, out, args.scope)
     rst_tables(groups, out)
     module_table(lines, out)
     if not names:
@@ -314,6 +337,13 @@ def main():
     print("\n".join(line for line in lines if not line.startswith("    ")))
     print("\n".join(bins))
     print(f"reports in {out}/lines.txt and {out}/bins.txt")
+
+    # Every uncovered point and every hole has a current reason, or the report fails
+    if bad_lines or bad_bins:
+        print(f"cov_report: {bad_lines} uncovered points without a reason or stale line reasons, "
+              f"{bad_bins} holes without a reason or stale bin reasons")
+        return 1
+    return 0
 
 
 if __name__ == "__main__":

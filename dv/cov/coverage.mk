@@ -30,7 +30,7 @@ coverage-ci-run:
 # the full-size runs stay holes here and are reached by make coverage
 coverage-ci: coverage-ci-run
 	python3 scripts/cov_report.py --tool $(VERILATOR_COVERAGE) --build $(COV_CI_BUILD) --rtl $(RTL_DIR) \
-	  --bins $(COV_DIR)/bins.tsv --lines $(COV_DIR)/lines.tsv
+	  --bins $(COV_DIR)/bins.tsv --lines $(COV_DIR)/lines.tsv --scope ci
 
 coverage-full-run:
 	@rm -rf $(COV_FULL_BUILD)/report && find $(COV_FULL_BUILD) -name '*.dat' -path '*/covdata/*' -delete 2>/dev/null; true
@@ -38,4 +38,4 @@ coverage-full-run:
 
 coverage: coverage-full-run
 	python3 scripts/cov_report.py --tool $(VERILATOR_COVERAGE) --build $(COV_FULL_BUILD) --rtl $(RTL_DIR) \
-	  --bins $(COV_DIR)/bins.tsv --lines $(COV_DIR)/lines.tsv
+	  --bins $(COV_DIR)/bins.tsv --lines $(COV_DIR)/lines.tsv --scope full
