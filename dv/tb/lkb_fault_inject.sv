@@ -120,6 +120,10 @@ module lkb_fault_inject (
           default: return lkb_tb_top.dut.u_seq.state_reg == 7'b1011010;
         endcase
       end
+      // ST_FLUSH of lkb_fmgr, after an alarm and before its retry
+      FI_SEQ_CKPT: return lkb_tb_top.dut.u_fmgr.state_reg == 3'd1;
+      // ST_RUN of the scheduler of chain 0
+      FI_SCHED_STATE: return lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.state_reg == 2'd2;
       FI_SEQ_EXP_INDEX:
       return lkb_tb_top.dut.u_seq.u_step.u_exp.busy &&
           lkb_tb_top.dut.u_seq.u_step.u_exp.issued_reg == 3'd0;
@@ -205,6 +209,11 @@ module lkb_fault_inject (
       FI_SEQ_VERI: return lkb_tb_top.dut.u_seq.fl_veri_reg[b];
       FI_SEQ_EQ: return lkb_tb_top.dut.u_seq.eq_reg;
       FI_SEQ_STATE: return lkb_tb_top.dut.u_seq.state_reg[b];
+      FI_SEQ_CKPT: begin
+        if (target.pe == 0) return lkb_tb_top.dut.u_seq.u_step.ck0_par_reg;
+        else return lkb_tb_top.dut.u_seq.u_step.ck0_reg[b];
+      end
+      FI_SCHED_STATE: return lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.state_reg[b];
       FI_SEQ_EXP_INDEX: begin
         if (target.pe == 0) return lkb_tb_top.dut.u_seq.u_step.u_exp.index_reg[b];
         else return lkb_tb_top.dut.u_seq.u_step.u_exp.index_b_reg[b];
@@ -314,6 +323,11 @@ module lkb_fault_inject (
       FI_SEQ_VERI: lkb_tb_top.dut.u_seq.fl_veri_reg[b] <= value;
       FI_SEQ_EQ: lkb_tb_top.dut.u_seq.eq_reg <= value;
       FI_SEQ_STATE: lkb_tb_top.dut.u_seq.state_reg[b] <= value;
+      FI_SEQ_CKPT: begin
+        if (target.pe == 0) lkb_tb_top.dut.u_seq.u_step.ck0_par_reg <= value;
+        else lkb_tb_top.dut.u_seq.u_step.ck0_reg[b] <= value;
+      end
+      FI_SCHED_STATE: lkb_tb_top.dut.u_mmarray.g_sched[0].u_sched.state_reg[b] <= value;
       FI_SEQ_EXP_INDEX: begin
         if (target.pe == 0) lkb_tb_top.dut.u_seq.u_step.u_exp.index_reg[b] <= value;
         else lkb_tb_top.dut.u_seq.u_step.u_exp.index_b_reg[b] <= value;

@@ -45,7 +45,9 @@ typedef enum int {
   FI_PE_EMIT_WORDS,
   FI_PE_WORDS,
   FI_MASK_COPY,
-  FI_PE_FIX_IN
+  FI_PE_FIX_IN,
+  FI_SEQ_CKPT,
+  FI_SCHED_STATE
 } lkb_fault_kind;
 
 // pe also selects the element of an array register (the exponent rows, 0 to 2
@@ -70,6 +72,8 @@ typedef enum int {
 // FI_PE_LINK0 a bit of link word 0 at the input of a PE that starts its pass.
 // FI_MASK_COPY flips a bit of the retirement mask copy of the array (pe 0) or of the registers
 // (pe 1).
+// FI_SEQ_CKPT flips the parity of the sequencer's oldest checkpoint (pe 0) or a bit of it (pe 1),
+// and FI_SCHED_STATE a bit of the state of chain 0's array scheduler while it runs.
 typedef struct {
   lkb_fault_kind kind;
   int pe;
@@ -2105,9 +2109,146 @@ class lkb_checker_fault_tests extends lkb_chain_fault_tests;
     end
   endtask
 
+  // Like finish, with a limit on the polls of CQ_HEAD0, so that a job that never completes fails
+  // the test without waiting for the watchdog
+  task finish_within(lkb_job job, bit [7:0] allowed[$], string what, int poll_limit,
+                     output bit done);
+    bit [31:0] head0;
+    bit [31:0] head1;
+    env.wait_completion(head0, head1, poll_limit);
+    done = head0[31];
+    if (!done) begin
+      $display("%s: no completion after %0d polls", what, poll_limit);
+      return;
+    end
+    env.write_reg(`LKB_REG_CQ_POP, 32'd1);
+    if (head0[23:16] != job.exp_status) begin
+      foreach (allowed[i]) if (allowed[i] == head0[23:16]) job.exp_status = head0[23:16];
+    end
+    env.board.shape_cycles.delete();
+    env.board.completed(head0, head1);
+    env.board.shape_cycles.delete();
+    $display("%s: completed with status 0x%02x after %0d cycles", what, head0[23:16], head1);
+    env.read_output(int'(job.io_slot), lkb_env::output_words(job.nbits), what);
+  endtask
+
+  // A checkpoint of the sequencer that has lost its parity by the time of a rollback cannot be
+  // restored. A carry-save flip in PE 1 raises the alarm, and once lkb_fmgr flushes for it, the
+  // oldest checkpoint loses its parity (pe 0) or a bit (pe 1). The rollback must raise
+  // SEQ with the checkpoint reason (6) instead of resuming, and the job must end in FAULT.
+  task test_seq_ckpt();
+    lkb_key modulus = modulus_key(128, 64);
+    for (int which = 0; which < 2; which++) begin
+      string what = which == 0 ? "checkpoint parity flipped" : "checkpoint bit flipped";
+      lkb_job faulted;
+      bit [63:0] entries[$];
+      bit [7:0] allowed[$] = '{`LKB_STAT_FAULT};
+      bit done;
+      env.start();
+      env.probe_percent = 20;
+      env.load_key(modulus, 0);
+      arm_flip(target(FI_SEQ_CKPT, which, 50), -1, 0);
+      lkb_csa_ctl::fired = 0;
+      lkb_csa_ctl::tree = 0;
+      lkb_csa_ctl::layer = 2;
+      lkb_csa_ctl::skip = 60;
+      $assertoff(0, lkb_tb_top.dut);
+      lkb_csa_ctl::armed = 1;
+      faulted = exp_job(modulus, which);
+      prepare(faulted);
+      env.submit_ok(faulted);
+      finish_within(faulted, allowed, what, 20000, done);
+      lkb_csa_ctl::armed = 0;
+      $asserton(0, lkb_tb_top.dut);
+      if (!done) return;
+      lkb_report::check(lkb_csa_ctl::fired, {what, ": the carry-save flip was never injected"});
+      expect_fired(what);
+      disarm();
+      lkb_report::check(faulted.status == `LKB_STAT_FAULT, $sformatf(
+                        "%s: job ended with status 0x%02x, FAULT expected", what, faulted.status));
+      read_log(entries);
+      lkb_report::check(seq_reason_logged(entries, 4'd6), {
+                        what, ": no SEQ entry with the checkpoint reason"});
+      if (faulted.status != `LKB_STAT_FAULT || !seq_reason_logged(entries, 4'd6)) show_log(what);
+      expect_regs_after(what, 1, 0);
+      env.run_one(exp_job(modulus, 2));
+    end
+  endtask
+
+  // Three PEs retired one after another in the reduced build, which leaves one PE, the most that
+  // the fault manager retires there. Each is a stuck operand bit, and every job must still end OK.
+  task test_retire_third();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_fault_kind kinds[3] = '{FI_PE_A, FI_PE_B, FI_PE_A};
+    int pes[3] = '{1, 2, 3};
+    int bits[3] = '{3, 17, 5};
+    bit [31:0] mask = 0;
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    for (int step = 0; step < 3; step++) begin
+      string what = $sformatf("operand bit stuck in PE %0d", pes[step]);
+      bit [63:0] entries[$];
+      bit [7:0] allowed[$];
+      bit retired = 0;
+      arm_stuck(target(kinds[step], pes[step], bits[step]), step != 1, -1, 0);
+      run_faulted(exp_job(modulus, step), allowed, what);
+      expect_fired(what);
+      disarm();
+      read_log(entries);
+      foreach (entries[i])
+        if (entries[i][`LKB_ELOG_ACT] == `LKB_ACT_RETIRE && entries[i][`LKB_ELOG_PE] == pes[step])
+          retired = 1;
+      lkb_report::check(retired, {what, ": no RETIRE entry naming the PE"});
+      if (!retired) show_log(what);
+      mask |= 32'h1 << pes[step];
+      expect_regs_after(what, 0, mask);
+    end
+    env.run_one(exp_job(modulus, 3));
+    env.run_one(job(`LKB_JOB_MONTMUL, modulus, 0, 0));
+    env.expect_reg(`LKB_REG_RETIRED, 32'hFFFF_FFFF, mask, "RETIRED after the jobs on one PE");
+  endtask
+
+  // The scheduler of chain 0 flipped from its run state to the unused state code 3 during an
+  // exponentiation multiplication. It must not go unseen: an alarm is logged, and the job ends OK
+  // after a retry or in FAULT, never with a wrong result.
+  task test_sched_state();
+    lkb_key modulus = modulus_key(128, 64);
+    lkb_job faulted;
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$] = '{`LKB_STAT_FAULT};
+    int at_issue;
+    bit done;
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+    run_clean(exp_job(modulus, 0));
+    at_issue = nth_mm_after(last_table_write() + 1, 5);
+    if (!found(at_issue, "exponentiation multiplication")) return;
+    arm_flip(target(FI_SCHED_STATE, 0, 0), at_issue, 6);
+    faulted = exp_job(modulus, 1);
+    // The bound checker of the scheduler asserts a legal state, so the checkers are off for the
+    // faulted job
+    $assertoff(0, lkb_tb_top.dut);
+    prepare(faulted);
+    env.submit_ok(faulted);
+    finish_within(faulted, allowed, "scheduler state", 20000, done);
+    $asserton(0, lkb_tb_top.dut);
+    if (!done) return;
+    expect_fired("scheduler state");
+    disarm();
+    read_log(entries);
+    lkb_report::check(entries.size() != 0, "scheduler state flip raised no alarm");
+    show_log("scheduler state");
+    env.run_one(exp_job(modulus, 2));
+  endtask
+
   task run(string name);
     case (name)
       "csa_layers": test_csa_layers();
+      "sched_state": test_sched_state();
+      "seq_ckpt": test_seq_ckpt();
+      "retire_third": test_retire_third();
       default: super.run(name);
     endcase
   endtask

@@ -1109,6 +1109,161 @@ class lkb_tests;
     env.check_clean("first access");
   endtask
 
+  // Exponent lengths and first-cycle accesses that the other tests leave out
+
+  // MODEXP with EBITS equal to NBITS, and RSA_CRT with DBITS below PBITS and 1 to 63 bits
+  // past it. DBITS may be below PBITS when dp and dq fit in it, so it is set to the
+  // length of the longer of the two.
+  task test_exp_lengths();
+    lkb_key whole = modulus_key(160, 160);
+    lkb_key part = modulus_key(97, 97);
+    lkb_key short_key = key("0064_a");
+    lkb_key blinded = key("0256_b");
+    int fit = 1;
+    env.start();
+    env.load_key(whole, 0);
+    env.load_key(part, 1);
+    env.run_one(job(`LKB_JOB_MODEXP, whole, 0, 0));
+    env.run_one(job(`LKB_JOB_MODEXP, part, 1, 1));
+
+    while (lkb_bn_cmp(short_key.dp, all_ones(fit)) > 0 || lkb_bn_cmp(short_key.dq, all_ones(fit)) > 0)
+    fit++;
+    lkb_report::check(fit < short_key.pbits, $sformatf(
+                      "dp and dq of key 0064_a need %0d bits, no fewer than PBITS", fit));
+    short_key.dbits = fit;
+    env.load_key(short_key, 0);
+    env.run_one(crt_job(short_key, 0, 2, short_key.m));
+    env.run_one(crt_job(short_key, 0, 3, rand_below(short_key.n)));
+
+    blinded.blind(17);
+    env.load_key(blinded, 1);
+    env.run_one(crt_job(blinded, 1, 0, rand_below(blinded.n)));
+    blinded.blind(63);
+    env.load_key(blinded, 1);
+    env.run_one(crt_job(blinded, 1, 1, blinded.m));
+    env.check_clean("exponent lengths");
+  endtask
+
+  // A window read of a slot's input words around a sweep returns the pattern written there,
+  // if it was taken before the sweep, or zero
+  task check_around_sweep(string what, word_q_t pattern, bit [63:0] data[$], bit [1:0] resp[$]);
+    bit ok = data.size() == 2;
+    foreach (data[i]) begin
+      bit [63:0] written = {pattern[2*i+1], pattern[2*i]};
+      if (!((data[i] == written && resp[i] == RESP_OKAY) || data[i] == 0)) ok = 0;
+    end
+    lkb_report::check(ok, {what, ": window read around the sweep returned neither the input words nor zero"});
+  endtask
+
+  // Input words of I/O slot 3 are zero after a sweep
+  task check_swept(string what);
+    word_q_t words;
+    bit [1:0] resp[$];
+    bit ok = 1;
+    env.window_read(lkb_env::io_base(3), 4, words, resp);
+    foreach (words[i]) if (words[i] != 0 || resp[i] != RESP_OKAY) ok = 0;
+    lkb_report::check(ok, {what, ": input words of I/O slot 3 not swept to zero"});
+  endtask
+
+  // A register and a window read presented on the cycles after a zeroize command, at each
+  // delay from 0 to 5 cycles after the command's write is presented, and accesses on both
+  // ports back to back while an abort locks the engine. Every access must be answered,
+  // a register read with OKAY, and a window read with the words written before or with zero.
+  // Window writes to the slot's B words run beside the reads while the engine locks, and their
+  // responses are not checked, because a beat that meets the start of the sweep is refused.
+  task test_first_cycle();
+    word_q_t pattern;
+    lkb_key even = modulus_key(96, 9);
+    bit [31:0] status;
+    bit [1:0] resp;
+    env.start();
+    env.axi.stall_percent  = 0;
+    env.axil.stall_percent = 0;
+    for (int i = 0; i < 4; i++) pattern.push_back($urandom | 32'h1);
+
+    for (int delay = 0; delay < 6; delay++) begin
+      bit [63:0] data[$];
+      bit [1:0] beat_resp[$];
+      bit [1:0] reg_resp;
+      string what = $sformatf("zeroize, accesses %0d cycles after the write", delay);
+      env.write_value(lkb_env::io_base(3), from_words(pattern), 4, "input words of slot 3");
+      fork
+        env.write_reg(`LKB_REG_CTRL, 1);
+        begin
+          repeat (delay) @(env.ctl.cb);
+          env.axi.read_burst(16'(4 * lkb_env::io_base(3)), 2, data, beat_resp);
+        end
+        begin
+          repeat (delay) @(env.ctl.cb);
+          env.reg_read(`LKB_REG_STATUS, status, reg_resp);
+        end
+      join
+      lkb_report::check(reg_resp == RESP_OKAY, {what, ": STATUS read not OKAY"});
+      check_around_sweep(what, pattern, data, beat_resp);
+      env.wait_sweep();
+      check_swept(what);
+    end
+
+    // The engine locks at the first abort. An even modulus aborts MONTMUL at once.
+    even.n = lkb_bn_sub(even.n, "1");
+    for (int round = 0; round < 8; round++) begin
+      lkb_job bad;
+      bit locked = 0;
+      int polls = 0;
+      string what = $sformatf("lock %0d", round);
+      env.start(1);
+      env.axi.stall_percent  = 0;
+      env.axil.stall_percent = 0;
+      env.write_reg(`LKB_REG_ABORT_THRESH, 1);
+      env.load_key(even, 1);
+      env.write_value(lkb_env::io_base(3), from_words(pattern), 4, "input words of slot 3");
+      bad = job(`LKB_JOB_MONTMUL, even, 1, 2);
+      env.model.predict(bad);
+      env.load_inputs(bad);
+      env.submit_ok(bad);
+      fork
+        while (!locked && polls < 100000) begin
+          env.reg_read(`LKB_REG_STATUS, status, resp);
+          lkb_report::check(resp == RESP_OKAY, {what, ": STATUS read not OKAY"});
+          locked = status[2];
+          polls++;
+        end
+        begin
+          // Each round starts a cycle later than the last, so that the lock meets its accesses at
+          // every phase
+          repeat (round) @(env.ctl.cb);
+          while (!locked && polls < 100000) begin
+            bit [63:0] data[$];
+            bit [1:0] beat_resp[$];
+            env.axi.read_burst(16'(4 * lkb_env::io_base(3)), 2, data, beat_resp);
+            check_around_sweep(what, pattern, data, beat_resp);
+          end
+        end
+        // Writes to the B words of the same slot, which the sweep checks below leave out
+        begin
+          repeat (round) @(env.ctl.cb);
+          while (!locked && polls < 100000) begin
+            bit [63:0] data[$];
+            bit [7:0] strobe[$] = '{8'hFF, 8'hFF};
+            bit [1:0] write_resp;
+            data = '{{pattern[1], pattern[0]}, {pattern[3], pattern[2]}};
+            env.axi.write_burst(16'(4 * (lkb_env::io_base(3) + int'(`LKB_IO_OFF_B))), data, strobe,
+                                write_resp);
+          end
+        end
+      join
+      lkb_report::check(locked, $sformatf("%s: not locked after an abort at threshold 1", what));
+      env.wait_sweep();
+      check_swept(what);
+      env.pop_completion();
+    end
+
+    env.axi.stall_percent  = 25;
+    env.axil.stall_percent = 30;
+    env.start();
+    env.check_clean("first cycle");
+  endtask
+
   task run(string name);
     string reduced[$] = '{"0006", "0064", "0095", "0160", "0256", "0384", "0512"};
     int job_count = 24;
@@ -1128,6 +1283,8 @@ class lkb_tests;
       "window": test_window();
       "abort": test_abort();
       "first_access": test_first_access();
+      "exp_lengths": test_exp_lengths();
+      "first_cycle": test_first_cycle();
       "rsa1024": test_crt('{"1024"}, 64);
       "crt_full": test_crt('{"1024", "1056", "2080"}, 64);
       "corners_full": test_corners('{"1056"});

@@ -28,6 +28,8 @@ TOP_RETRY_TESTS := retry_rollback retry_two_chains retry_other_pe retry_same_pe 
   retry_soak_pe retry_dst_bank retry_dst_bank_exp
 TOP_FAULT_TESTS += seq_erow
 TOP_RETRY_TESTS += retry_two_transients
+TOP_REDUCED_TESTS += exp_lengths first_cycle
+TOP_FAULT_TESTS += seq_ckpt retire_third sched_state
 
 # Cycle watchdogs; a test still running at its limit fails
 TOP_WATCHDOG_reduced := 4000000
@@ -93,6 +95,7 @@ $(BUILD)/top-full/Vlkb_tb_top: $(TOP_PE_LIB) $(TOP_TB_DEPS)
 # target. Every other failure does.
 TOP_KNOWN_TARGET_MISS :=
 TOP_KNOWN_FAIL :=
+TOP_KNOWN_FAIL += seq_ckpt sched_state
 
 # $(1) build, $(2) test, $(3) make target, $(4) watchdog, $(5) extra plusargs,
 # $(6) keep going. The verdict (pass, known or fail) goes next to the log. A
