@@ -48,7 +48,7 @@ for run_log in run_logs:
             summary = [int(value) for value in found.groups()]
             continue
         found = re.fullmatch(r"gate top: (\d+) jobs, (\d+) passed, (\d+) failures, (\d+) output X, "
-                             r"(\d+) control flop X, (\d+) control flops, (\d+) cycles, (\d+) idle payload X", line)
+                             r"(\d+) control flop X, (\d+) control flops, (\d+) cycles", line)
         if kind == "top" and found:
             summary = [int(value) for value in found.groups()]
             continue
@@ -57,7 +57,7 @@ for run_log in run_logs:
             continue
         print(f"  {line}")
         found = re.fullmatch(r"gate xflop (\d+) at \d+", line)
-        if found and len(shown) < 20:
+        if found:
             index = int(found.group(1))
             shown.append(names[index] if index < len(names) else f"flop {index} outside the map")
 
@@ -76,11 +76,10 @@ for run_log in run_logs:
         if mismatches or xrows or xflops:
             problems.append(f"{run_log}: outputs differ from the RTL or X after reset")
     else:
-        jobs, passed, failures, xout, xflops, control, cycles, xidle = summary
+        jobs, passed, failures, xout, xflops, control, cycles = summary
         print(f"gate top {run_log}: {passed} of {jobs} jobs right, {failures} failures, "
               f"{xout} X on outputs, {control} of {len(names) - 1} flops known after reset, "
-              f"{xflops} X in them later, {cycles} cycles, "
-              f"{xidle} port-cycles of X payload while VALID was low")
+              f"{xflops} X in them later, {cycles} cycles")
         if passed != jobs or failures or xout or xflops or control == 0:
             problems.append(f"{run_log}: a job failed or an X was seen after reset")
 

@@ -2,11 +2,10 @@
 //
 // Every flop and SRAM word starts at X. Reset is first held for 16 cycles with every other input
 // at X, and the flops known at its end are the control registers. After reset and the sweep,
-// each job of the case file is
-// loaded over the AXI4 window, submitted over AXI4-Lite, and its result is read back and
-// compared with the value that the case generator computed with pow. From the first cycle after
-// reset, an X on a handshake output, on a payload output while its VALID is high, or on a flop
-// with a synchronous reset is counted as a failure.
+// each job of the case file is loaded over the AXI4 window, submitted over AXI4-Lite, and its
+// result is read back and compared with the value that the case generator computed with pow.
+// From the first cycle after reset, an X on any output or on a flop with a synchronous reset is
+// counted as a failure.
 
 `timescale 1ns / 1ps
 `include "lkb_defs.vh"
@@ -16,8 +15,9 @@ module lkb_gate_top_tb;
   localparam E_WORDS = MAX_WORDS + 2;
   localparam RECORD = 4 + 3 * MAX_WORDS + E_WORDS + MAX_WORDS;
   localparam MAX_JOBS = 4;
-  // About three times the cycles of the RTL run, so that a hang stops early
-  localparam WATCHDOG = 20000;
+  // About three times the cycles of the RTL run, so that a hang stops early. +WATCHDOG=n sets
+  // another limit.
+  integer watchdog;
 
   reg                     clk;
   reg                     rst_n;
@@ -136,55 +136,46 @@ module lkb_gate_top_tb;
 
   always @(posedge clk) begin
     cycles = cycles + 1;
-    if (cycles > WATCHDOG) begin
-      $display("gate error: watchdog at cycle %0d", cycles);
-      $finish;
+    if (cycles == watchdog) begin
+      fail("watchdog");
+      report;
     end
   end
 
-  // A handshake output or irq must be known in every cycle. A payload output (data, ID, response,
-  // last) must be known while its VALID is high, and AXI leaves it undefined otherwise. The read
-  // FIFO storage and the write ID register are not reset, so an X there while VALID is low is
-  // counted apart and does not fail the run.
-  integer xidle;
-
+  // Every output must be known in every cycle after reset, payload included
   task xport;
     input [8*16-1:0] name;
     input value;
-    input active;
     begin
       if (value === 1'bx || value === 1'bz) begin
-        if (active === 1'b0) xidle = xidle + 1;
-        else begin
-          xout = xout + 1;
-          if (xout <= 40) $display("gate xport %0s at cycle %0d", name, cycles);
-        end
+        xout = xout + 1;
+        if (xout <= 40) $display("gate xport %0s at cycle %0d", name, cycles);
       end
     end
   endtask
 
   always @(negedge clk) begin
     if (checking) begin
-      xport("s_axil_awready", ^s_axil_awready, 1'b1);
-      xport("s_axil_wready", ^s_axil_wready, 1'b1);
-      xport("s_axil_bvalid", ^s_axil_bvalid, 1'b1);
-      xport("s_axil_bresp", ^s_axil_bresp, s_axil_bvalid);
-      xport("s_axil_arready", ^s_axil_arready, 1'b1);
-      xport("s_axil_rvalid", ^s_axil_rvalid, 1'b1);
-      xport("s_axil_rdata", ^s_axil_rdata, s_axil_rvalid);
-      xport("s_axil_rresp", ^s_axil_rresp, s_axil_rvalid);
-      xport("s_axi_awready", ^s_axi_awready, 1'b1);
-      xport("s_axi_wready", ^s_axi_wready, 1'b1);
-      xport("s_axi_bvalid", ^s_axi_bvalid, 1'b1);
-      xport("s_axi_bid", ^s_axi_bid, s_axi_bvalid);
-      xport("s_axi_bresp", ^s_axi_bresp, s_axi_bvalid);
-      xport("s_axi_arready", ^s_axi_arready, 1'b1);
-      xport("s_axi_rvalid", ^s_axi_rvalid, 1'b1);
-      xport("s_axi_rid", ^s_axi_rid, s_axi_rvalid);
-      xport("s_axi_rdata", ^s_axi_rdata, s_axi_rvalid);
-      xport("s_axi_rresp", ^s_axi_rresp, s_axi_rvalid);
-      xport("s_axi_rlast", ^s_axi_rlast, s_axi_rvalid);
-      xport("irq", ^irq, 1'b1);
+      xport("s_axil_awready", ^s_axil_awready);
+      xport("s_axil_wready", ^s_axil_wready);
+      xport("s_axil_bvalid", ^s_axil_bvalid);
+      xport("s_axil_bresp", ^s_axil_bresp);
+      xport("s_axil_arready", ^s_axil_arready);
+      xport("s_axil_rvalid", ^s_axil_rvalid);
+      xport("s_axil_rdata", ^s_axil_rdata);
+      xport("s_axil_rresp", ^s_axil_rresp);
+      xport("s_axi_awready", ^s_axi_awready);
+      xport("s_axi_wready", ^s_axi_wready);
+      xport("s_axi_bvalid", ^s_axi_bvalid);
+      xport("s_axi_bid", ^s_axi_bid);
+      xport("s_axi_bresp", ^s_axi_bresp);
+      xport("s_axi_arready", ^s_axi_arready);
+      xport("s_axi_rvalid", ^s_axi_rvalid);
+      xport("s_axi_rid", ^s_axi_rid);
+      xport("s_axi_rdata", ^s_axi_rdata);
+      xport("s_axi_rresp", ^s_axi_rresp);
+      xport("s_axi_rlast", ^s_axi_rlast);
+      xport("irq", ^irq);
     end
   end
 
@@ -192,7 +183,7 @@ module lkb_gate_top_tb;
     input [8*96-1:0] what;
     begin
       failures = failures + 1;
-      $display("gate fail: %0s", what);
+      $display("gate fail: %0s at cycle %0d", what, cycles);
     end
   endtask
 
@@ -201,6 +192,85 @@ module lkb_gate_top_tb;
   task settle;
     begin
       #0.5;
+    end
+  endtask
+
+  localparam AXIL_AW = 0;
+  localparam AXIL_W = 1;
+  localparam AXIL_B = 2;
+  localparam AXIL_AR = 3;
+  localparam AXIL_R = 4;
+  localparam AXI_AW = 5;
+  localparam AXI_W = 6;
+  localparam AXI_B = 7;
+  localparam AXI_AR = 8;
+  localparam AXI_R = 9;
+
+  function handshake;
+    input integer channel;
+    begin
+      case (channel)
+        AXIL_AW: handshake = s_axil_awready;
+        AXIL_W:  handshake = s_axil_wready;
+        AXIL_B:  handshake = s_axil_bvalid;
+        AXIL_AR: handshake = s_axil_arready;
+        AXIL_R:  handshake = s_axil_rvalid;
+        AXI_AW:  handshake = s_axi_awready;
+        AXI_W:   handshake = s_axi_wready;
+        AXI_B:   handshake = s_axi_bvalid;
+        AXI_AR:  handshake = s_axi_arready;
+        default: handshake = s_axi_rvalid;
+      endcase
+    end
+  endfunction
+
+  // Returns in the settled half of the cycle whose rising edge takes the transfer
+  task wait_for;
+    input integer channel;
+    begin
+      settle;
+      while (handshake(channel) !== 1'b1) begin
+        @(negedge clk);
+        settle;
+      end
+    end
+  endtask
+
+  // Address phase of an AXI4 burst, from the falling edge after the last transfer
+  task axi_address;
+    input write;
+    input [15:0] addr;
+    input integer beats;
+    begin
+      @(negedge clk);
+      if (write) begin
+        s_axi_awaddr  = addr;
+        s_axi_awlen   = beats - 1;
+        s_axi_awvalid = 1'b1;
+        wait_for(AXI_AW);
+      end else begin
+        s_axi_araddr  = addr;
+        s_axi_arlen   = beats - 1;
+        s_axi_arvalid = 1'b1;
+        wait_for(AXI_AR);
+      end
+      @(negedge clk);
+      s_axi_awvalid = 1'b0;
+      s_axi_arvalid = 1'b0;
+    end
+  endtask
+
+  task write_response;
+    input lite;
+    output [1:0] resp;
+    begin
+      s_axil_bready = lite;
+      s_axi_bready  = !lite;
+      wait_for(lite ? AXIL_B : AXI_B);
+      resp = lite ? s_axil_bresp : s_axi_bresp;
+      @(negedge clk);
+      s_axil_bready = 1'b0;
+      s_axi_bready  = 1'b0;
     end
   endtask
 
@@ -226,15 +296,7 @@ module lkb_gate_top_tb;
         if (aw_done) s_axil_awvalid = 1'b0;
         if (w_done) s_axil_wvalid = 1'b0;
       end
-      s_axil_bready = 1'b1;
-      settle;
-      while (s_axil_bvalid !== 1'b1) begin
-        @(negedge clk);
-        settle;
-      end
-      resp = s_axil_bresp;
-      @(negedge clk);
-      s_axil_bready = 1'b0;
+      write_response(1'b1, resp);
     end
   endtask
 
@@ -246,19 +308,11 @@ module lkb_gate_top_tb;
       @(negedge clk);
       s_axil_araddr  = addr;
       s_axil_arvalid = 1'b1;
-      settle;
-      while (s_axil_arready !== 1'b1) begin
-        @(negedge clk);
-        settle;
-      end
+      wait_for(AXIL_AR);
       @(negedge clk);
       s_axil_arvalid = 1'b0;
       s_axil_rready  = 1'b1;
-      settle;
-      while (s_axil_rvalid !== 1'b1) begin
-        @(negedge clk);
-        settle;
-      end
+      wait_for(AXIL_R);
       data = s_axil_rdata;
       resp = s_axil_rresp;
       @(negedge clk);
@@ -275,38 +329,16 @@ module lkb_gate_top_tb;
     output [1:0] resp;
     integer beat;
     begin
-      @(negedge clk);
-      s_axi_awaddr  = addr;
-      s_axi_awlen   = beats - 1;
-      s_axi_awvalid = 1'b1;
-      settle;
-      while (s_axi_awready !== 1'b1) begin
-        @(negedge clk);
-        settle;
-      end
-      @(negedge clk);
-      s_axi_awvalid = 1'b0;
+      axi_address(1'b1, addr, beats);
       for (beat = 0; beat < beats; beat = beat + 1) begin
         s_axi_wdata  = {buffer[2*beat+1], buffer[2*beat]};
         s_axi_wlast  = (beat == beats - 1);
         s_axi_wvalid = 1'b1;
-        settle;
-        while (s_axi_wready !== 1'b1) begin
-          @(negedge clk);
-          settle;
-        end
+        wait_for(AXI_W);
         @(negedge clk);
         s_axi_wvalid = 1'b0;
       end
-      s_axi_bready = 1'b1;
-      settle;
-      while (s_axi_bvalid !== 1'b1) begin
-        @(negedge clk);
-        settle;
-      end
-      resp = s_axi_bresp;
-      @(negedge clk);
-      s_axi_bready = 1'b0;
+      write_response(1'b0, resp);
     end
   endtask
 
@@ -317,24 +349,10 @@ module lkb_gate_top_tb;
     integer beat;
     begin
       resp = 2'd0;
-      @(negedge clk);
-      s_axi_araddr  = addr;
-      s_axi_arlen   = beats - 1;
-      s_axi_arvalid = 1'b1;
-      settle;
-      while (s_axi_arready !== 1'b1) begin
-        @(negedge clk);
-        settle;
-      end
-      @(negedge clk);
-      s_axi_arvalid = 1'b0;
-      s_axi_rready  = 1'b1;
+      axi_address(1'b0, addr, beats);
+      s_axi_rready = 1'b1;
       for (beat = 0; beat < beats; beat = beat + 1) begin
-        settle;
-        while (s_axi_rvalid !== 1'b1) begin
-          @(negedge clk);
-          settle;
-        end
+        wait_for(AXI_R);
         buffer[2*beat]   = s_axi_rdata[31:0];
         buffer[2*beat+1] = s_axi_rdata[63:32];
         if (s_axi_rresp != 2'd0) resp = s_axi_rresp;
@@ -429,6 +447,40 @@ module lkb_gate_top_tb;
     end
   endtask
 
+  task report;
+    begin
+      $display("gate top: %0d jobs, %0d passed, %0d failures, %0d output X, %0d control flop X, %0d control flops, %0d cycles",
+               cases[0], passed, failures, xout, u_xmon.xcount, u_xmon.control, cycles);
+      $finish;
+    end
+  endtask
+
+  // Every VALID, READY and payload input of the two bus ports at one value, X or 0
+  task drive_inputs;
+    input level;
+    begin
+      s_axil_awvalid = level;
+      s_axil_wvalid  = level;
+      s_axil_bready  = level;
+      s_axil_arvalid = level;
+      s_axil_rready  = level;
+      s_axil_awaddr  = {`LKB_AXIL_AW{level}};
+      s_axil_araddr  = {`LKB_AXIL_AW{level}};
+      s_axil_wdata   = {32{level}};
+      s_axi_awvalid  = level;
+      s_axi_wvalid   = level;
+      s_axi_bready   = level;
+      s_axi_arvalid  = level;
+      s_axi_rready   = level;
+      s_axi_awaddr   = {`LKB_AXI_AW{level}};
+      s_axi_araddr   = {`LKB_AXI_AW{level}};
+      s_axi_awlen    = {8{level}};
+      s_axi_arlen    = {8{level}};
+      s_axi_wdata    = {64{level}};
+      s_axi_wlast    = level;
+    end
+  endtask
+
   reg     [      31:0] value;
   reg     [       1:0] resp;
   integer              job;
@@ -439,10 +491,10 @@ module lkb_gate_top_tb;
     checking = 1'b0;
     cycles   = 0;
     xout     = 0;
-    xidle    = 0;
     failures = 0;
     passed   = 0;
     rst_n    = 1'b0;
+    if (!$value$plusargs("WATCHDOG=%d", watchdog)) watchdog = 20000;
     for (job = 0; job < 1 + MAX_JOBS * RECORD; job = job + 1) cases[job] = 32'hxxxxxxxx;
     if (!$value$plusargs("CASES=%s", path)) begin
       $display("gate error: no +CASES file");
@@ -456,50 +508,14 @@ module lkb_gate_top_tb;
     end
 
     // Reset alone with every other input at X, then the bus ports idle
-    s_axil_awvalid = 1'bx;
-    s_axil_wvalid  = 1'bx;
-    s_axil_bready  = 1'bx;
-    s_axil_arvalid = 1'bx;
-    s_axil_rready  = 1'bx;
-    s_axil_awaddr  = 8'hxx;
-    s_axil_araddr  = 8'hxx;
-    s_axil_wdata   = 32'hxxxxxxxx;
-    s_axi_awvalid  = 1'bx;
-    s_axi_wvalid   = 1'bx;
-    s_axi_bready   = 1'bx;
-    s_axi_arvalid  = 1'bx;
-    s_axi_rready   = 1'bx;
-    s_axi_awaddr   = 16'hxxxx;
-    s_axi_araddr   = 16'hxxxx;
-    s_axi_awlen    = 8'hxx;
-    s_axi_arlen    = 8'hxx;
-    s_axi_wdata    = 64'hxxxxxxxxxxxxxxxx;
-    s_axi_wlast    = 1'bx;
+    drive_inputs(1'bx);
     repeat (16) @(negedge clk);
     @(posedge clk);
     snap = 1'b1;
     @(posedge clk);
     snap = 1'b0;
     @(negedge clk);
-    s_axil_awvalid = 1'b0;
-    s_axil_wvalid  = 1'b0;
-    s_axil_bready  = 1'b0;
-    s_axil_arvalid = 1'b0;
-    s_axil_rready  = 1'b0;
-    s_axil_awaddr  = 0;
-    s_axil_araddr  = 0;
-    s_axil_wdata   = 0;
-    s_axi_awvalid  = 1'b0;
-    s_axi_wvalid   = 1'b0;
-    s_axi_bready   = 1'b0;
-    s_axi_arvalid  = 1'b0;
-    s_axi_rready   = 1'b0;
-    s_axi_awaddr   = 0;
-    s_axi_araddr   = 0;
-    s_axi_awlen    = 0;
-    s_axi_arlen    = 0;
-    s_axi_wdata    = 0;
-    s_axi_wlast    = 1'b0;
+    drive_inputs(1'b0);
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -523,9 +539,6 @@ module lkb_gate_top_tb;
     if (value !== 32'd0) fail("RETIRED not zero");
 
     repeat (4) @(negedge clk);
-    $display(
-        "gate top: %0d jobs, %0d passed, %0d failures, %0d output X, %0d control flop X, %0d control flops, %0d cycles, %0d idle payload X",
-        cases[0], passed, failures, xout, u_xmon.xcount, u_xmon.control, cycles, xidle);
-    $finish;
+    report;
   end
 endmodule
