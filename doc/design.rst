@@ -43,9 +43,25 @@ lkb_fmgr       Alarm collection, retry policy, PE retirement, abort, lock, error
 Reset and sweep
 ---------------
 
-Every control register is reset synchronously by ``rst_n``. Memory contents
-are not reset by the flop reset. Instead lkb_opmem starts its zeroization
-sweep in the first cycle after reset ends. The sweep writes zero to every row
+Every control register is reset synchronously by ``rst_n``. Most datapath
+registers are not. They are loaded before they are read, under a valid bit
+or a state that reset clears, so their value out of reset does not matter.
+We reset a datapath register only where its value reaches a reset register or
+an output in every cycle, valid or not, because an unknown value there would
+make that register or output unknown in a gate-level simulation from X. These
+are:
+
+- the read data and side fields of lkb_opmem and its host read data
+- the destination slot of each schedule and of each chain in lkb_resid, and
+  the head word of the ring buffer, which feed the alarm records
+- the storage of every lkb_fifo, whose head is an output while the FIFO is
+  empty (the AXI4 read data among others)
+- the burst address, ID, refusal and read pipeline registers of the AXI4
+  window, and the address, data and strobe holding registers of the AXI4-Lite
+  slave
+
+Memory contents are not reset by the flop reset. Instead lkb_opmem starts its
+zeroization sweep in the first cycle after reset ends. The sweep writes zero to every row
 of every bank in 2,048 cycles and owns every bank port while it runs
 (``sweep_busy`` is high). While ``sweep_busy`` is high lkb_seq takes no job,
 lkb_resid holds every slot tag invalid and lkb_regs refuses submission and holds

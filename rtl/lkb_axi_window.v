@@ -366,24 +366,38 @@ module lkb_axi_window (
     end
   end
 
-  // Burst payload and pipeline sideband need no reset
+  // Burst payload and pipeline sideband
+  // These are reset too, so that the refusal checks, the arbiter and the B and R payload
+  // outputs are known from reset on and not only after the first burst.
   integer stage;
   always @(posedge clk) begin
-    wr_row_reg <= wr_row_next;
-    rd_row_reg <= rd_row_next;
-    if (aw_fire) begin
-      wr_id_reg <= s_axi_awid;
-      wr_bad_reg <= (s_axi_awburst != BURST_INCR) || (s_axi_awsize != SIZE_64) || (s_axi_awaddr[2:0] != 3'd0);
+    if (!rst_n) begin
+      wr_row_reg    <= {BROW_W{1'b0}};
+      rd_row_reg    <= {BROW_W{1'b0}};
+      wr_id_reg     <= {IDW{1'b0}};
+      wr_bad_reg    <= 1'b0;
+      rd_id_reg     <= {IDW{1'b0}};
+      rd_bad_reg    <= 1'b0;
+      pipe_mem_reg  <= {`LKB_RD_LAT{1'b0}};
+      pipe_last_reg <= {`LKB_RD_LAT{1'b0}};
+      for (stage = 0; stage < `LKB_RD_LAT; stage = stage + 1) pipe_id_reg[stage] <= {IDW{1'b0}};
+    end else begin
+      wr_row_reg <= wr_row_next;
+      rd_row_reg <= rd_row_next;
+      if (aw_fire) begin
+        wr_id_reg <= s_axi_awid;
+        wr_bad_reg <= (s_axi_awburst != BURST_INCR) || (s_axi_awsize != SIZE_64) || (s_axi_awaddr[2:0] != 3'd0);
+      end
+      if (ar_fire) begin
+        rd_id_reg <= s_axi_arid;
+        rd_bad_reg <= (s_axi_arburst != BURST_INCR) || (s_axi_arsize != SIZE_64) || (s_axi_araddr[2:0] != 3'd0);
+      end
+      pipe_mem_reg   <= {pipe_mem_reg[`LKB_RD_LAT-2:0], rd_issue_mem};
+      pipe_last_reg  <= {pipe_last_reg[`LKB_RD_LAT-2:0], rd_left_reg == 8'd0};
+      pipe_id_reg[0] <= rd_id_reg;
+      for (stage = 1; stage < `LKB_RD_LAT; stage = stage + 1)
+      pipe_id_reg[stage] <= pipe_id_reg[stage-1];
     end
-    if (ar_fire) begin
-      rd_id_reg <= s_axi_arid;
-      rd_bad_reg <= (s_axi_arburst != BURST_INCR) || (s_axi_arsize != SIZE_64) || (s_axi_araddr[2:0] != 3'd0);
-    end
-    pipe_mem_reg   <= {pipe_mem_reg[`LKB_RD_LAT-2:0], rd_issue_mem};
-    pipe_last_reg  <= {pipe_last_reg[`LKB_RD_LAT-2:0], rd_left_reg == 8'd0};
-    pipe_id_reg[0] <= rd_id_reg;
-    for (stage = 1; stage < `LKB_RD_LAT; stage = stage + 1)
-    pipe_id_reg[stage] <= pipe_id_reg[stage-1];
   end
 
   // The window counts beats itself, so wlast and the FIFO status bits are not needed

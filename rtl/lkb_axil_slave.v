@@ -121,12 +121,19 @@ module lkb_axil_slave (
     end
   end
 
-  // Payload holding registers need no reset
+  // Payload holding registers
+  // The write decode reads them in every cycle, so they are reset like the control state.
   always @(posedge clk) begin
-    if (aw_fire) awaddr_reg <= s_axil_awaddr;
-    if (w_fire) begin
-      wdata_reg <= s_axil_wdata;
-      wstrb_reg <= s_axil_wstrb;
+    if (!rst_n) begin
+      awaddr_reg <= {`LKB_AXIL_AW{1'b0}};
+      wdata_reg  <= 32'd0;
+      wstrb_reg  <= 4'd0;
+    end else begin
+      if (aw_fire) awaddr_reg <= s_axil_awaddr;
+      if (w_fire) begin
+        wdata_reg <= s_axil_wdata;
+        wstrb_reg <= s_axil_wstrb;
+      end
     end
   end
 

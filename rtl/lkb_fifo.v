@@ -68,9 +68,14 @@ module lkb_fifo #(
     end
   end
 
-  // Storage is not reset
+  // Storage is reset, so that the head output is known while the FIFO is empty
+  integer entry;
   always @(posedge clk) begin
-    if (push_ok && !clear) mem_reg[wr_ptr_reg] <= push_data;
+    if (!rst_n) begin
+      for (entry = 0; entry < DEPTH; entry = entry + 1) mem_reg[entry] <= {WIDTH{1'b0}};
+    end else if (push_ok && !clear) begin
+      mem_reg[wr_ptr_reg] <= push_data;
+    end
   end
 
 endmodule

@@ -174,7 +174,8 @@ module lkb_mmring #(
     if (ring_push) ring_mem[ring_wr_reg] <= ring_in;
 
     // Oldest word: the incoming word when it becomes the oldest, else the next stored one
-    if (ring_push && (ring_empty || (ring_one && ring_pop_mem))) ring_head_reg <= ring_in;
+    if (!rst_n) ring_head_reg <= {LINK_W{1'b0}};
+    else if (ring_push && (ring_empty || (ring_one && ring_pop_mem))) ring_head_reg <= ring_in;
     else if (ring_pop_mem) ring_head_reg <= ring_mem[ring_rd_next];
   end
 

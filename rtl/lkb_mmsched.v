@@ -652,6 +652,7 @@ module lkb_mmsched #(
       res_words_reg <= 8'd0;
       period_reg    <= 8'd0;
       len_err_reg   <= 1'b0;
+      dst_slot_reg  <= {`LKB_SLOT_W{1'b0}};
     end else if (accept) begin
       prod_reg      <= issue_prod;
       ctx_reg       <= op_desc[`LKB_OP_CTX];
@@ -664,14 +665,14 @@ module lkb_mmsched #(
       res_words_reg <= issue_prod ? issue_len_a + issue_len_b : issue_len_n + 8'd1;
       period_reg    <= issue_period;
       len_err_reg   <= issue_bad;
+      dst_slot_reg  <= issue_dst[`LKB_OPND_SLOT];
     end
   end
 
   always @(posedge clk) begin
     if (accept) begin
-      src_a_reg    <= op_desc[`LKB_OP_SRC_A];
-      src_b_reg    <= op_desc[`LKB_OP_SRC_B];
-      dst_slot_reg <= issue_dst[`LKB_OPND_SLOT];
+      src_a_reg <= op_desc[`LKB_OP_SRC_A];
+      src_b_reg <= op_desc[`LKB_OP_SRC_B];
     end
     // Context residues are valid two cycles after the issue
     if (accept_age_reg[1]) begin

@@ -383,14 +383,22 @@ module lkb_opmem (
     end
   end
 
+  // Read data and side fields are reset, because the read streams pass them on to reset
+  // registers of lkb_resid and the window in every cycle, valid or not
   always @(posedge clk) begin
-    for (load_port = 0; load_port < NUM_RD; load_port = load_port + 1) begin
-      if (port_valid_decode_reg[load_port]) begin
-        rd_data_reg[load_port*DWORD_W+:DWORD_W] <= rd_data_next[load_port*DWORD_W+:DWORD_W];
-        rd_side_reg[load_port*SIDE_W+:SIDE_W]   <= port_side_decode_reg[load_port*SIDE_W+:SIDE_W];
+    if (!rst_n) begin
+      rd_data_reg    <= {NUM_RD * DWORD_W{1'b0}};
+      rd_side_reg    <= {NUM_RD * SIDE_W{1'b0}};
+      host_rdata_reg <= {DWORD_W{1'b0}};
+    end else begin
+      for (load_port = 0; load_port < NUM_RD; load_port = load_port + 1) begin
+        if (port_valid_decode_reg[load_port]) begin
+          rd_data_reg[load_port*DWORD_W+:DWORD_W] <= rd_data_next[load_port*DWORD_W+:DWORD_W];
+          rd_side_reg[load_port*SIDE_W+:SIDE_W]   <= port_side_decode_reg[load_port*SIDE_W+:SIDE_W];
+        end
       end
+      if (host_read_decode_reg) host_rdata_reg <= bank_data[HB*DWORD_W+:DWORD_W];
     end
-    if (host_read_decode_reg) host_rdata_reg <= bank_data[HB*DWORD_W+:DWORD_W];
   end
 
   assign rd_valid    = rd_valid_reg;

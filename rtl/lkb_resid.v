@@ -478,7 +478,12 @@ module lkb_resid (
 
   // The destination slot is only read while its write bit is set
   always @(posedge clk) begin
-    if (op_issue) dst_slot_reg[op_desc[`LKB_OP_CHAIN]] <= op_dst[`LKB_OPND_SLOT];
+    if (!rst_n) begin
+      dst_slot_reg[0] <= {SLW{1'b0}};
+      dst_slot_reg[1] <= {SLW{1'b0}};
+    end else if (op_issue) begin
+      dst_slot_reg[op_desc[`LKB_OP_CHAIN]] <= op_dst[`LKB_OPND_SLOT];
+    end
   end
 
   always @(*) begin
