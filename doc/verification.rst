@@ -1129,19 +1129,17 @@ and compares it word by word with the result in
 ``dv/tests/cases/gate_jobs.hex``. ``dv/tests/cases/gen_gate.py`` writes that
 file with Python's ``pow`` and checks the exponentiation a second time by
 square and multiply. At the end the error log must be empty and RETIRED zero.
-A handshake output (READY, VALID) or ``irq`` at X fails the run in any cycle
-after reset. A payload output (data, ID, response, last) is checked in the
-cycles where its VALID is high only. AXI leaves the payload undefined
-otherwise, and the read FIFO storage of the window and its write ID register
-are not reset, so they are X until the first transfer. Those cycles are
-counted and printed, and they do not fail the run. This is narrower than "no
-X on any output". Making it hold would take a reset of those registers or a
-gate on the payload outputs.
+Every output at X fails the run in any cycle after reset, the payload outputs
+(data, ID, response, last) included, whether or not their VALID is high. A
+run that has not finished after 20,000 cycles stops with a failure and its
+summary (``+WATCHDOG=n`` sets another limit).
 
 ``scripts/gate_check.py`` gives the verdict. It fails on any compiler message
 other than the three known lines about the specify paths of the sequential
 cell models (timing is not simulated), on a log line it does not know, on a
-missing summary, and on any mismatch, X or failed job.
+missing summary, and on any mismatch, X or failed job. The monitor prints
+every control flop the first time it is X (up to 400 of them), and the
+verdict names them.
 
 ==================  =========================================  ============
 Run                 Result                                     Run time
@@ -1150,7 +1148,7 @@ Run                 Result                                     Run time
 ``gate-pe``, prod   1,181 rows compared, no mismatch, no X     253 s
 ``gate-pe``, qloop  497 rows compared, no mismatch, no X       221 s
 ``gate-pe``, flush  1,946 rows compared, no mismatch, no X     482 s
-``gate-top``        FAIL, stopped at cycle 2,367 (below)       52 min
+``gate-top``        FAIL, X from cycle 2,366, stopped          570 s
 ==================  =========================================  ============
 
 In the PE netlist 1,297 of the 1,665 flops are known after reset, and none of
@@ -1158,21 +1156,88 @@ them was X later in any run. The four replays ran side by side under
 ``make -j4 gate-pe``, which took 17 minutes in all with the compile of the
 netlist (about 2 minutes) on a heavily loaded machine. A replay with one
 output bit of one recorded row flipped fails as it should. The vectors were
-recorded from seed 1 of each test.
+recorded from seed 1 of each test, on the RTL before the resets below were
+added. Those resets do not touch the PE, so its netlist is the same, and
+``gate-pe`` was not run again.
 
-``gate-top`` fails. On the netlist of the current RTL it passed reset and the
-sweep (2,103 cycles), but at cycle 2,367, in the first AXI4 window write,
-``s_axi_awready`` and ``s_axi_arready`` went X and stayed X, so the run made
-no more progress, and it was stopped after 52 minutes. Control flops were X
-from cycle 24 on, right after reset: ``alarm_reg`` of lkb_mmarray, and in
-lkb_resid ``commit_slot_d_reg``, ``commit_slot_d2_reg`` and the stage code
-``s1_code`` of a read stream. The cause has not been traced. The compile of the
-netlist alone took 12 minutes. The testbench and the case file were run on the
-RTL under Verilator (two-state, so the X checks see nothing), where both jobs
-gave the expected results after 295 and 3,594 cycles, and the whole run took
-6,138 cycles, 2,103 of them up to the end of the sweep. The run on the netlist
-uses an earlier build of the testbench whose watchdog was 400,000 cycles and
-whose log is written only at the end.
+Tracing the X sources
+~~~~~~~~~~~~~~~~~~~~~
+
+On the earlier RTL, ``gate-top`` failed. Control flops were X from cycle 24,
+right after reset (``alarm_reg`` of lkb_mmarray, ``commit_slot_d_reg`` and
+``commit_slot_d2_reg`` of lkb_resid and the stage registers of its read
+streams), and from cycle 2,367 ``s_axi_awready`` and ``s_axi_arready`` were
+X. The control flops were reset registers loaded in every cycle, valid or
+not, from a datapath register without a reset, so the X was real and not a
+quirk of the cell models:
+
+- the stage registers of the seven read streams of lkb_resid take the read
+  data and side fields of lkb_opmem (``rd_data_reg``, ``rd_side_reg``)
+- ``alarm_reg`` and ``alarm2_reg`` of the array take the destination slot of
+  each schedule (``dst_slot_reg``) and, through the ring check, the ring
+  buffer's head word (``ring_head_reg``), and lkb_fmgr's
+  ``stage_alarm2_reg`` takes ``alarm2_reg``
+- ``commit_slot_d_reg`` takes the destination slot of the committing chain
+  (``dst_slot_reg`` of lkb_resid)
+
+We found them by simulating the RTL itself from X in Icarus with the same
+testbench, which shows the same X in the same registers, and tracing the
+input cone of each register in a flattened Yosys model of the RTL back to the
+first register without a reset. The fix gives each of those registers a
+synchronous reset. We also reset the registers behind the AXI4 and AXI4-Lite
+outputs and the window's refusal checks (the storage of lkb_fifo, the
+window's burst row, ID, refusal and read pipeline registers, lkb_opmem's host
+read data and the AXI4-Lite holding registers), so that every output is
+known from reset on and the testbench now checks the payload outputs in
+every cycle. None of this changes anything after reset. doc/design.rst lists
+these registers. The RTL run from X in Icarus then showed no reset register
+at X up to cycle 400 and no output at X, but it is not a full check: the
+operand descriptor of lkb_seq goes X when the first job starts, because
+Icarus does not evaluate again a continuous assignment of a function
+(``resolve`` in lkb_seq_desc) when a module signal that the function reads
+changes, so that run cannot complete a job. The netlist has no such
+functions.
+
+On the netlist with these resets, ``gate-top`` still fails, later. No
+control flop and no output was X from reset through the sweep (which ended
+at cycle 2,103, as in the RTL run) and the loading, submission and start of
+the MONTMUL. At cycle 2,366, at the end of the fix pass of that
+multiplication, ``err_iter`` and ``err_pass`` of PE 3 went X, then
+``alarm_reg`` of the array, lkb_fmgr, both copies of lkb_fadd and
+lkb_resid. From cycle 2,372 ``s_axi_awready`` and ``s_axi_arready`` were X
+and the run could not continue. The READY outputs went X at the same point
+of the run on the earlier RTL, so that was most likely this cause too and
+not the window. We stopped it at about cycle 2,390, after
+9.5 minutes of simulation (about 4 cycles a second on a heavily loaded
+machine). The whole target up to then took 13.8 minutes, 4.3 of them for the
+monitor and the compile of the netlist, which has 26,672 flops.
+
+We traced it on a dump of that run. The fix pass loads the residue of N in
+lkb_mmpe_res (``n_acc_reg``, no reset) with ``fix_clear_hi`` and then
+accumulates into it. In the netlist the load and the accumulate share one
+adder, so the old value of ``n_acc_reg`` still reaches the gates of its next
+value when it is loaded, and the cell models do not mask it. An X in
+``n_acc_reg`` therefore never clears (bit 15 stayed X after the load at
+cycle 2,358, although the fix word was known), ``fix_mul_reg`` and the fix
+pass check are X, and the reset error registers of the PE load the X. As in
+the RTL, the load ignores the old value, so the X is a pessimism of the
+simulation of the shared adder. A synchronous reset of ``n_acc_reg`` should end
+it, but that is a change of the PE, which needs a new ``make synth-pe``, a new
+``gate-pe`` and a new reduced netlist, and it was not made here (see Known
+issues). Why ``gate-pe`` did not show it has not been looked into. Its PE
+netlist comes from a synthesis of its own (``make synth-pe``).
+
+The X check fails when a reset is missing. In a copy of the reduced netlist
+we removed the reset of lkb_opmem's ``rd_side_reg`` (each of its 88 flops
+keeps its value while ``rst_n`` is low, as a flop without reset does) and
+ran ``gate-top`` on it with ``+WATCHDOG=200``. The stage registers of the
+read streams of lkb_resid (``s1_code``, ``s1_slot``, ``s2_tag`` and the
+others) were X from cycle 23, the first cycle after reset, 22,065 of the
+26,672 flops were known after reset, and ``scripts/gate_check.py`` failed
+the run and named them. This is a deliberate test bug, applied to a copy in
+the build folder only. We changed the netlist and not a copy of ``rtl/``
+because a second synthesis of the reduced build took about 50 minutes on the
+loaded machine.
 
 Known issues
 ------------
@@ -1364,15 +1429,22 @@ not built yet, or a weakness found by a probe or by reasoning.
   for other registers) has not been written or tried yet.
 - Checker mutant rows 37 to 43, 45 to 50, 56 and 66 were not run on this
   change and are listed as not run in ``dv/mutants/mutants.tsv``.
-- ``make gate-top`` fails. From X, the reduced top-level netlist leaves
-  reset with ``alarm_reg`` of lkb_mmarray and the commit slot and stream
-  stage registers of lkb_resid at X, and after the sweep the AXI4 window's
-  ``s_axi_awready`` and ``s_axi_arready`` go X in the first window write,
-  so no job runs (Gate-level check). The cause has not been traced.
-- The AXI4 payload outputs (``s_axi_rdata``, ``s_axi_rid``, ``s_axi_rresp``,
-  ``s_axi_rlast`` and ``s_axi_bid``) are X after reset until their first
-  transfer, because the window's read FIFO storage and write ID register are
-  not reset. ``make gate-top`` checks them only while their VALID is high.
+- ``make gate-top`` fails. From cycle 2,366, at the end of the first
+  MONTMUL's fix pass, the reduced netlist has ``err_iter`` and ``err_pass``
+  of PE 3 at X, then the array's alarm record, lkb_fmgr, lkb_fadd and
+  lkb_resid, and from cycle 2,372 ``s_axi_awready`` and ``s_axi_arready``,
+  so no job completes (Gate-level check). The X comes from ``n_acc_reg`` of
+  lkb_mmpe_res, which has no reset and whose load shares an adder with its
+  accumulate in the netlist. A synchronous reset of that register has not
+  been added or tried, and ``gate-pe`` was not run again on this RTL.
+- In lkb_seq_desc, the function ``resolve`` reads module signals
+  (``hb_mod``, ``io_base``, ``key_base``, ``acc_own`` and others) that are not
+  among its arguments, and its results are continuous assignments. An
+  event-driven simulator that follows the Verilog standard, such as Icarus,
+  does not evaluate them again when only those signals change, so the operand
+  descriptor keeps a stale or X value there, while Verilator and synthesis
+  see the new one. Found when the RTL was simulated from X in Icarus (see
+  Gate-level check). The netlist is not affected.
 
 Formal
 ------
