@@ -32,8 +32,9 @@ TOP_TESTS :=
 CI_FIRST :=
 
 # Targets of make ci. A fragment that adds a target to CI appends it here
-# (CI_TARGETS += formal-ci), and CI_FIRST names the builds to start first.
-CI_TARGETS := test mutants lint elab
+# (CI_TARGETS += some-target), and CI_FIRST names the builds to start first.
+# The tests of make test come in below, after the fragments.
+CI_TARGETS := mutants lint elab
 
 -include $(sort $(wildcard dv/unit/*/unit.mk))
 -include dv/tb/top.mk
@@ -71,8 +72,37 @@ elab-%:
 clean:
 	rm -rf $(BUILD)
 
+# make ci runs every test of make test once. The unit tests and the reduced
+# top-level runs run on the coverage models of coverage-ci, so CI builds and
+# runs them once for both, and ci-test runs the rest of make test on the usual
+# models. A test added to make test lands in ci-test unless coverage-ci runs it.
+CI_TEST := $(filter-out test-top $(COV_UNIT_CI) $(COV_TOP_CI),$(UNIT_TESTS) $(TOP_TESTS)) \
+  $(filter-out $(COV_TOP_CI),$(addprefix top-run-reduced-,$(TOP_REDUCED_TESTS)) \
+  $(addprefix top-run-full-,$(TOP_FULL_TESTS)))
+CI_TARGETS += coverage-ci ci-test formal-ci
+
+.PHONY: ci-test ci-cov-top
+ci-test: $(CI_TEST)
+	@echo "ci-test passed: $(CI_TEST)"
+
+# The top-level coverage model is the longest build of coverage-ci, so make ci
+# builds it first, in a sub-make of its own. coverage-ci then waits for it, so
+# that two sub-makes never build the same model.
+ci-cov-top:
+	$(COV_MAKE) $(COV_CI_VARS) $(COV_CI_BUILD)/top-reduced/Vlkb_tb_top
+
+# Under make ci the coverage run also takes every seed of the datapath tests,
+# because it stands in for test-datapath-reduced
+ifneq ($(filter ci,$(MAKECMDGOALS)),)
+coverage-ci-run: | ci-cov-top
+COV_CI_VARS := BUILD=$(COV_CI_BUILD)
+endif
+
 # What CI runs. The targets run side by side under make -j, and the longest
-# builds come first.
+# chains come first: the two syntheses of the detection sample, the proofs,
+# then the full-size, campaign and coverage models.
+CI_SYNTH := $(filter %/1_2_yosys.v,$(CI_FIRST))
+
 .PHONY: ci
-ci: $(CI_FIRST) $(CI_TARGETS)
+ci: $(CI_SYNTH) formal-ci $(filter-out $(CI_SYNTH),$(CI_FIRST)) ci-cov-top $(CI_TARGETS)
 	@echo "ci: $(CI_TARGETS) passed"

@@ -16,8 +16,20 @@ mutant-run-%:
 	@python3 scripts/mutants.py run --ids $* --build $(BUILD)
 
 # A row waits for its unit's own test to pass, which also fills the compiler
-# cache with the unchanged objects of its testbench
+# cache with the unchanged objects of its testbench. make ci runs the unit
+# tests on the coverage models instead, and a unit test that fails on the
+# unchanged RTL fails coverage-ci. There the first row of each test fills the
+# cache for the others (the precompiled header, the slow code and Verilator's
+# runtime), so the other rows wait for it.
+ifeq ($(filter ci,$(MAKECMDGOALS)),)
 $(foreach row,$(MUTANT_ROWS),$(eval mutant-run-$(subst :,: | ,$(row))))
+else
+MUTANT_TESTS := $(sort $(foreach row,$(MUTANT_ROWS),$(word 2,$(subst :, ,$(row)))))
+MUTANT_IDS_OF = $(foreach row,$(MUTANT_ROWS),$(if $(filter $(1),$(word 2,$(subst :, ,$(row)))),$(firstword $(subst :, ,$(row)))))
+$(foreach test,$(MUTANT_TESTS),$(if $(word 2,$(call MUTANT_IDS_OF,$(test))),$(eval \
+  $(addprefix mutant-run-,$(wordlist 2,$(words $(call MUTANT_IDS_OF,$(test))),$(call MUTANT_IDS_OF,$(test)))): \
+  | mutant-run-$(firstword $(call MUTANT_IDS_OF,$(test))))))
+endif
 
 # Drop the rows whose line is gone or that do not build, and draw new rows
 # until every unit has its share again
