@@ -12,8 +12,11 @@ export TMPDIR ?= /tmp
 # Under make -j, Verilator's C++ build takes its jobs from make's own job
 # slots, so that parallel builds share the cores instead of each starting JOBS
 # compilers, and only the verilation itself runs on JOBS threads. Run alone, a
-# build uses JOBS cores throughout.
-VL_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),--verilate-jobs $(JOBS),-j $(JOBS))
+# build uses JOBS cores throughout. Either way the C++ goes into JOBS files,
+# because without --build-jobs Verilator compiles every file of the model on
+# its own, and loading the precompiled header into each costs about a fifth
+# more CPU time.
+VL_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),--verilate-jobs $(JOBS) --output-groups $(JOBS),-j $(JOBS))
 
 # Verilator's C++ goes through ccache where it is installed. A mutant run
 # rebuilds its unit's testbench with one line changed, so nearly every object
