@@ -12,101 +12,174 @@ initial state, uses fixed seeds, and ends with a line ``N passed, M failed``.
 What CI runs
 ------------
 
-``make ci`` runs the targets listed in ``CI_TARGETS`` side by side under
-``make -j``: lint, elab, test and mutants. A fragment that adds a target to CI
-appends it to that list with one line (``CI_TARGETS += formal-ci``). The
-builds listed in ``CI_FIRST`` start first: the full-size top-level model, the
-campaign model, and the two syntheses of the detection sample, which run on
-one core for several minutes each. ``.ci/run`` installs the packages and then
-calls ``make ci``. Its time is discussed under "CI time" below.
+``.ci/run`` installs the packages, checks that the tools of the machine image
+are there and calls ``make ci``, which runs the targets below side by side
+under ``make -j``. A fragment that adds a target to CI appends it to
+``CI_TARGETS`` with one line, and ``CI_FIRST`` names the builds that start
+first.
 
-==============  ==============================================================
-Target          What it does
-==============  ==============================================================
-``lint``        Verilator ``-Wall`` and slang on the full, reduced and formal
-                builds. There are no waivers.
-``elab``        Yosys reads each build (the SRAM macro as a black box from its
-                Liberty view) and fails on a latch, a logic loop, an undriven
-                or a multiply driven net.
-``test``        Every unit and top-level test target below.
-``mutants``     The mutant rows of every unit (all seven units' tests pass).
-==============  ==============================================================
+Every test of ``make test`` runs exactly once in CI. The unit tests and the
+reduced top-level runs (the reduced runs of ``test-top``, ``test-top-fault``
+and ``test-top-retry``) run on the coverage models of ``coverage-ci``, and
+``ci-test`` runs the rest of ``make test`` on the usual models: the
+full-size runs of ``test-top``, ``campaign-recovery-sample`` and
+``detect-sample``. A coverage model is the usual model with Verilator's line
+and user coverage and the passive coverage monitor added (see Coverage), so
+a test checks the same things on it and a failure fails ``coverage-ci`` just
+as it fails ``make test``, known issues included. Under ``make ci`` the
+coverage run takes all three seeds of the datapath tests, because it stands
+in for ``test-datapath-reduced``, where ``make coverage-ci`` alone takes one.
+A test added to ``make test`` lands in ``ci-test`` unless ``coverage-ci``
+already runs it.
+
+================  ==============================================================
+Target            What it does
+================  ==============================================================
+``lint``          Verilator ``-Wall`` and slang on the full, reduced and formal
+                  builds. There are no waivers.
+``elab``          Yosys reads each build (the SRAM macro as a black box from its
+                  Liberty view) and fails on a latch, a logic loop, an undriven
+                  or a multiply driven net.
+``coverage-ci``   The unit tests and the reduced top-level runs of ``make test``
+                  on coverage models, then the coverage report (see Coverage).
+``ci-test``       The other targets of ``make test``: the full-size runs of
+                  ``test-top``, ``campaign-recovery-sample`` and
+                  ``detect-sample``.
+``mutants``       The 30 drawn mutant rows, every unit's share (see Mutants).
+``formal-ci``     The six release-gating proofs of lkb_seq (``open_verified``,
+                  ``open_no_fail``, ``open_count``, ``fail_status``,
+                  ``fail_cleared``, ``ok_opened``) and the 16 checker lemmas of
+                  the trees, the adders and lkb_resid (``layer_*``, ``acc_*``,
+                  ``delay_quiet``, ``qadd_agree``, ``res_*``).
+================  ==============================================================
+
+The longest chains start first: the two syntheses of the detection sample,
+``formal-ci``, the full-size and campaign models, and the top-level coverage
+model (``ci-cov-top``, which ``coverage-ci`` waits for). Under ``make ci`` a
+mutant row no longer waits for its unit's test on the usual model, which CI
+does not build. A unit test that fails on the unchanged RTL fails
+``coverage-ci`` instead, so CI still fails.
+
+Longer items stay outside CI, each under a make target of its own and with
+its last result in this document: ``test-datapath-full``,
+``test-top-perf``, ``mmarray_smoke_full``, ``campaign-recovery``,
+``detect``, ``mutants-checkers``, ``make coverage`` (full size) and the tasks
+of ``make formal`` that ``formal-ci`` leaves out (lkb_regs, the reachability
+of lkb_seq, the PE residue lemmas and ``seq_eqv``). Their run times are given
+with their results (Formal, Coverage, the campaign and the detection runs).
 
 CI time
 ~~~~~~~
 
-From a clean clone with an empty ccache and an empty HOME, ``.ci/run`` took
-33 minutes on eight cores, against 8 minutes 29 seconds (63 minutes of CPU
-time) with a warm cache. Nearly all of the difference is C++ compilation of
-the Verilator models, which ccache serves in a warm run. We timed single
-targets one at a time with ``/usr/bin/time`` and an empty cache. The machine
-was shared with other builds and a layout at the time, so wall-clock times
-were inflated several times over and are not given, and the CPU times are
-probably somewhat high as well. Where a build was not timed whole, its cost
-is estimated from the size of its generated C++ at the rate we measured by
-compiling single files of the full datapath and reduced top-level models,
-8 to 12 CPU-seconds per MB (``-O0`` is no cheaper than ``-O1`` or ``-Os``
-for this code).
+A cold run is one from a clean clone with an empty ccache and an empty HOME.
+The last one timed whole, before ``coverage-ci`` and ``formal-ci`` joined
+CI, took 33 minutes on eight cores, against 8 minutes 29 seconds (63 minutes
+of CPU time) with a warm cache. Nearly all of the difference is C++
+compilation of the Verilator models. The figures below are CPU times (user
+plus system) of single targets, timed with ``/usr/bin/time`` one or two at a
+time, each with a private, empty ccache. The machine was shared with other
+builds and a layout (load average 20 to 33 on eight cores), so wall-clock
+times were inflated three to four times and are not used, and the CPU times
+are probably somewhat high as well.
 
-=================================================  ============  ============================
-Item                                               CPU time      How it was found
-=================================================  ============  ============================
-Synthesis of one PE (``synth-pe``)                 251 s         timed, Yosys and ABC 224 s
-                                                                 on one core
-Synthesis of lkb_fadd and its checking units       427 s         timed, Yosys and ABC 379 s
-(``synth-fadd-detect``)                                          on one core
-Detection sample of the PE, 300 faults             209 s         timed, with flattening
-Detection sample of lkb_fadd, 300 faults           386 s         timed, with flattening
-Both detection traces                              16 s          timed
-Full-size PE library                               62 s          timed
-Full-size top-level model with the recorders       289 s         timed, 19.6 MB of C++
-Separate detection model (before this change)      about 290 s   the same sources
-Full-size datapath model                           about 20 min  118 MB of C++, estimated
-Reduced top-level model                            about 5 min   29.5 MB of C++, estimated
-One mutant row of ``test-fadd-smoke``              206 s         timed, build and run
-=================================================  ============  ============================
+===================================================  ============  ==================================
+Item                                                 CPU time      How it was found
+===================================================  ============  ==================================
+Synthesis of one PE (``synth-pe``)                   415 s         timed, Yosys and ABC 369 s on one
+                                                                   core (251 s in an earlier run)
+Synthesis of lkb_fadd and its checking units         427 s         timed earlier, Yosys and ABC
+(``synth-fadd-detect``)                                            379 s on one core
+Detection sample of the PE, 300 faults               209 s         timed earlier, with flattening
+Detection sample of lkb_fadd, 300 faults             386 s         timed earlier, with flattening
+Both detection traces                                16 s          timed earlier
+Full-size PE library and top-level model             351 s         timed earlier (62 and 289 s)
+Reduced datapath model (``test-datapath-reduced``)   184 s         timed, 19.4 MB of C++
+Its 66 runs (22 tests, three seeds)                  141 s         timed
+One datapath mutant row (row 13)                     132 s         timed, build and runs, with the
+                                                                   unchanged objects in the cache
+The same row with the model's fast code at -O0       104 s         timed, not adopted (below)
+``formal-ci``, 22 proofs                             366 s         timed, 18 min 47 s of wall time
+                                                                   with ``FORMAL_JOBS=2``
+Reduced top-level model, usual                       390 s         timed, no longer built by CI
+Its 72 runs (``coverage-ci``'s top-level set)        1,608 s       timed, no longer run by CI
+``coverage-ci``, whole, with one datapath seed       4,628 s       timed, 1,813 s of it the 72
+                                                                   top-level runs (sampled per run)
+===================================================  ============  ==================================
 
-The syntheses, the flattening and the samples are single processes, so the
-chain of lkb_fadd's synthesis and its sample is about 13.5 minutes of one
-core, the longest chain in CI. It now starts first (``CI_FIRST``). The
-detection traces are recorded by the full-size top-level model of
-``test-top``, so CI compiles that model once instead of twice. On that model
-the full-size runs of ``test-top`` pass (``mul_target``, ``rsa1024`` and
-``rsa2048``, whose RSA-2048 signature takes 324,059 cycles as before), and
-both traces were recorded with their tests passing and the samples meeting
-the target.
-``test-datapath-full`` leaves CI, because its flat model has code of its own
-for each of the 32 PEs (118 MB of C++, against 4.8 MB for the one PE of the
-library). It still runs as ``make test-datapath-full``. Its last result is
-the one in the results table above (the retry costs at s = 32 and 64) with
-``chainsrc`` as a known issue, and it was not run again for this change,
-which leaves the RTL and the datapath testbench alone. A mutant row now stops
-its datapath runs at the first failing one, which is enough for a kill.
+Of the 184 s of the datapath model, the fast code (the evaluation functions)
+takes 91 s at Verilator's default ``-Os``, 79 s at ``-O1`` and 35 s at
+``-O0``, the two precompiled headers 11 s, the slow code (construction and
+initial values) 18 s, Verilator's runtime 20 s and the verilation itself
+13 s. A mutant row changes one line, which shifts Verilator's numbering
+through the fast code, so its three fast-code files are compiled again, but
+the precompiled headers, the slow code and the runtime came from the cache in
+row 13 (11 of its 15 compiler calls). Under ``make ci`` the other rows of a
+test therefore wait for its first row, which fills the cache for them. The
+fast code at ``-O0`` saved 28 s on row 13, which two runs kill, but its
+simulations run slower, and a row that is killed late, by the cycle watchdog
+for example, would cost more than it saves, so the rows keep ``-Os``.
 
-A mutant row costs nearly a whole build of its unit's testbench. A one-line
-change shifts Verilator's numbering of variables and functions through most
-of the generated files (of the 13.1 MB of C++ of two lkb_resid rows, all but
-20 kB differ), so ccache seldom serves it. The 30 drawn rows rebuild
-testbenches of 8 to 25 MB each, about 75 CPU-minutes from an empty cache,
-and stay in CI with their shares. Adding the items up, a cold run took about
-195 CPU-minutes before this change and takes about 170 after it, so on eight
-cores we expect about 22 to 25 minutes, which misses the fifteen we aimed at,
-mostly because of the mutant rebuilds. One cold ``.ci/run`` from a clean
-clone was then run on eight cores, sharing them with a full-size datapath
-build for part of the time. It had run lint, elab, every test and 22 of the
-30 mutant rows when it stopped after 32 minutes on the PE's detection sample,
-whose trace lacked the PE's new ports. With the trace fixed, the rest
-(``detect-sample-pe``, the other 8 mutant rows and the campaign sample) was
-run in the same build folder and passed, so a whole run in one piece has not
-been timed. On two cores ``make ci``
-runs two jobs at a time, and the chains are far shorter than the whole, so the
-time is about the total CPU time over two: about 85 minutes, under the
-120-minute limit of CI, but with less margin than we would like.
+How the C++ is split matters as well. Run alone, a build passes ``-j`` to
+Verilator, which then concatenates the model's files into one per job. Under
+``make -j``, as in CI, a build passes only ``--verilate-jobs``, and Verilator
+then compiled each of its files on its own, loading the precompiled header
+(86 MB for the datapath model) into each: 74 compiler calls for the datapath
+coverage model and 169 for the top-level one. The datapath model took 204 s
+that way and 164 s with ``--output-groups`` set to ``JOBS``, so every build
+under ``make -j`` now groups its files too (``VL_JOBS`` in the Makefile).
 
-Longer items that CI leaves out: ``test-datapath-full``, ``test-top-perf``,
-``mmarray_smoke_full``, ``campaign-recovery``, ``detect``,
-``mutants-checkers`` and ``make formal``, each with its last result in this
-document.
+The syntheses are single processes: ABC maps one module at a time, and we
+found no setting that makes them faster without changing the netlist that the
+product uses. The chain of lkb_fadd's synthesis and its sample, about 13.5
+minutes of one core when it was timed, stays the longest in CI and starts
+first, with the PE's synthesis (about 10.5 minutes with its sample) and
+``formal-ci``.
+
+Sharing the coverage models saves the usual builds and runs of the unit tests
+and the reduced top-level tests, which CI would otherwise run in addition to
+``coverage-ci``: the reduced datapath model and its runs (325 s above), the
+reduced top-level model and its 72 runs (1,998 s), and the eight smaller unit
+models.
+
+The coverage models cost little at run time. The 72 top-level runs took
+1,813 s on the coverage model against 1,608 s on the usual one (``corners``
+122 s against 108 s, ``crt_blind`` 90 against 88, ``retry_soak_a`` 87
+against 90), and a datapath run took about 1.3 times as long. Their builds
+cost more: of the 4,628 s of ``coverage-ci``, about 2,700 s went to the ten
+coverage models and the report. Those builds ran under ``make -j`` with one
+compiler call per file, before the grouping above.
+
+Adding the items up gives the cold run below, in CPU-minutes. Where an item
+was not timed as it now runs, it is estimated and marked so.
+
+=========================================================  ===========
+Item                                                       CPU-minutes
+=========================================================  ===========
+Both syntheses, samples and traces                         24
+Full-size models and the full-size runs of ``test-top``    9 (runs estimated)
+Campaign model and sample                                  9 (estimated)
+``lint`` and ``elab``                                      3 (estimated)
+30 mutant rows                                             55 to 75 (12 from the timed row)
+``formal-ci``                                              6
+``coverage-ci`` with three datapath seeds                  79 (timed with one seed)
+Total                                                      185 to 205
+=========================================================  ===========
+
+On eight cores that gives 23 to 26 minutes at the very best, and the chain
+of lkb_fadd's synthesis and its sample gives about 13.5 (more if it has grown
+like the PE's), so we expect 25 to 30 minutes, which misses the fifteen we
+aimed at. The largest items are the coverage builds and runs and the mutant
+rows, each row a rebuild of its unit's fast code. Without the shared models,
+CI would also build and run the usual reduced top-level model (33
+CPU-minutes above), the datapath model (5) and the smaller unit models, about
+50 CPU-minutes more. On two cores ``make ci`` runs two jobs at a time, and the
+coverage sub-make two more, so the time is about the total over two: 95 to
+105 minutes, under the 120-minute limit but with only 15 to 25 minutes to
+spare. Without the shared models it would be about 120. The grouping of the
+C++ should take some minutes off these figures, which were not measured again
+with it. These figures are estimates from the items above. A whole cold ``make ci`` was not timed for this change,
+because the machine stayed at a load average of 20 to 33 on eight cores
+throughout, and a wall-clock time taken there would not say what CI takes.
 
 Test targets
 ------------
@@ -1350,12 +1423,13 @@ not built yet, or a weakness found by a probe or by reasoning.
   ``make coverage-ci`` has not been run on the merged RTL, so its report will
   print ``NO REASON RECORDED`` for points that moved until the reasons are
   refreshed from a new run.
-- A cold CI run takes more than the fifteen minutes aimed at on eight cores:
-  one stopped run had taken 32 minutes before its last items, and the
-  estimate for two cores is about 85 minutes (see "CI time"). Each of the 30
-  drawn mutant rows rebuilds its unit's testbench almost whole, about 75
-  CPU-minutes in all from an empty cache. ``formal-ci`` and ``coverage-ci``
-  are therefore not part of ``make ci`` yet.
+- A cold ``make ci`` is estimated at about 25 to 30 minutes on eight cores,
+  more than the fifteen aimed at, and about 95 to 105 minutes on two, which
+  leaves only 15 to 25 minutes of the 120-minute limit (see "CI time"). The
+  largest items are the builds and runs of ``coverage-ci`` and the 30 drawn
+  mutant rows, each of which compiles its unit's fast code again. A whole
+  cold run has not been timed since ``coverage-ci`` and ``formal-ci`` joined
+  CI.
 - Checker mutant rows 62, 63 and 64 survive ``test-seq``: with the compare of
   the prepared descriptor, the copies of the step counters or the microcode
   twin of lkb_seq turned off, every case still passes, so that test cannot
@@ -1382,8 +1456,8 @@ prints one line per property with its engine, its result ("proved,
 unbounded", or "reached" for a reachability task) and its run time. A
 bounded pass, an undecided or timed-out proof and a task without a readable
 result all fail the target. ``make formal-ci`` runs the release-gating proofs
-and the checker lemmas that finish in a few minutes, and is meant to join
-``make ci``. Each harness keeps its unit whole and drives every port from
+and the checker lemmas that finish in a few minutes, and runs in ``make
+ci``. Each harness keeps its unit whole and drives every port from
 free inputs, constrained only by the handshake the neighbouring unit follows.
 The properties live in a module bound into the unit, with the history
 registers they need, so every property is one expression. The same modules,

@@ -41,15 +41,19 @@ The test command is
 make ci
 ```
 
-which runs `make lint`, `make elab`, `make test` and `make mutants` side by
-side. It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
-the `cryptography`, `kyupy` and `numba` packages, OpenSSL's libcrypto headers
-(`libssl-dev`), ccache, and the OpenROAD flow scripts with the ASAP7 platform
-in `$FLOW_HOME`, because the detection sample synthesizes one PE, and
-lkb_fadd with the units that check it.
+which runs `make lint`, `make elab`, every test of `make test`, `make
+mutants`, `make coverage-ci` and `make formal-ci` side by side. The unit tests
+and the reduced top-level tests run once, on the coverage models of
+`make coverage-ci`. It needs Verilator 5.052, slang, Yosys with `read_slang`,
+SymbiYosys with yices and bitwuzla, Python 3 with the `cryptography`,
+`kyupy` and `numba` packages, OpenSSL's libcrypto headers (`libssl-dev`),
+ccache, and the OpenROAD flow scripts with the ASAP7 platform in
+`$FLOW_HOME`, because the detection sample synthesizes one PE, and lkb_fadd
+with the units that check it.
 `.ci/run` installs the packages and then runs it. The full-size datapath
-test (`make test-datapath-full`) and the mutants that silence each checker
-(`make mutants-checkers`) run outside CI.
+test (`make test-datapath-full`), the mutants that silence each checker
+(`make mutants-checkers`), the longer proofs (`make formal`) and the
+full-size coverage (`make coverage`) run outside CI.
 
 ## Features and status
 
@@ -124,8 +128,8 @@ window's READY outputs go X, so no job runs (`doc/verification.rst`).
 SymbiYosys proves the job queue, release gating without a depth bound
 (the retry of one chain included), the checker lemmas of the PE trees and
 the residue arithmetic, and one mutant's equivalence (`make formal`, outside
-CI). `make formal-ci` runs the release gating and the faster lemmas and is
-not yet part of `make ci`. The composition of the lemmas into the end check
+CI). `make formal-ci` runs the release gating and the faster lemmas in
+`make ci`. The composition of the lemmas into the end check
 is argued in `doc/verification.rst`, not proved.
 
 ## Measured results
