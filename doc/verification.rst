@@ -98,6 +98,7 @@ Its 66 runs (22 tests, three seeds)                  141 s         timed
 One datapath mutant row (row 13)                     132 s         timed, build and runs, with the
                                                                    unchanged objects in the cache
 The same row with the model's fast code at -O0       104 s         timed, not adopted (below)
+Rows 31, 23 and 2, as under ``make ci``              50, 56, 71 s  timed, lighter load (14 to 21)
 ``formal-ci``, 22 proofs                             366 s         timed, 18 min 47 s of wall time
                                                                    with ``FORMAL_JOBS=2``
 Reduced top-level model, usual                       390 s         timed, no longer built by CI
@@ -110,11 +111,13 @@ Of the 184 s of the datapath model, the fast code (the evaluation functions)
 takes 91 s at Verilator's default ``-Os``, 79 s at ``-O1`` and 35 s at
 ``-O0``, the two precompiled headers 11 s, the slow code (construction and
 initial values) 18 s, Verilator's runtime 20 s and the verilation itself
-13 s. A mutant row changes one line, which shifts Verilator's numbering
-through the fast code, so its three fast-code files are compiled again, but
-the precompiled headers, the slow code and the runtime came from the cache in
-row 13 (11 of its 15 compiler calls). Under ``make ci`` the other rows of a
-test therefore wait for its first row, which fills the cache for them. The
+13 s. A mutant row changes one line. In row 13 that changed all three
+fast-code files, and the precompiled headers, the slow code and the runtime
+came from the cache (11 of its 15 compiler calls). Rows 31, 23 and 2, run as
+``make ci`` runs them (under ``make -j``, with the grouping below and the
+cache filled by other builds of the same model), missed the cache in only one
+or two of their 15 calls. Under ``make ci`` the other rows of a test therefore
+wait for its first row, which fills the cache for them. The
 fast code at ``-O0`` saved 28 s on row 13, which two runs kill, but its
 simulations run slower, and a row that is killed late, by the cycle watchdog
 for example, would cost more than it saves, so the rows keep ``-Os``.
@@ -159,23 +162,23 @@ Both syntheses, samples and traces                         24
 Full-size models and the full-size runs of ``test-top``    9 (runs estimated)
 Campaign model and sample                                  9 (estimated)
 ``lint`` and ``elab``                                      3 (estimated)
-30 mutant rows                                             55 to 75 (12 from the timed row)
+30 mutant rows                                             35 to 55 (estimated from the timed rows)
 ``formal-ci``                                              6
 ``coverage-ci`` with three datapath seeds                  79 (timed with one seed)
-Total                                                      185 to 205
+Total                                                      165 to 185
 =========================================================  ===========
 
-On eight cores that gives 23 to 26 minutes at the very best, and the chain
+On eight cores that gives 21 to 23 minutes at the very best, and the chain
 of lkb_fadd's synthesis and its sample gives about 13.5 (more if it has grown
-like the PE's), so we expect 25 to 30 minutes, which misses the fifteen we
+like the PE's), so we expect 23 to 28 minutes, which misses the fifteen we
 aimed at. The largest items are the coverage builds and runs and the mutant
-rows, each row a rebuild of its unit's fast code. Without the shared models,
+rows, each of which verilates its unit's testbench again. Without the shared models,
 CI would also build and run the usual reduced top-level model (33
 CPU-minutes above), the datapath model (5) and the smaller unit models, about
 50 CPU-minutes more. On two cores ``make ci`` runs two jobs at a time, and the
-coverage sub-make two more, so the time is about the total over two: 95 to
-105 minutes, under the 120-minute limit but with only 15 to 25 minutes to
-spare. Without the shared models it would be about 120. The grouping of the
+coverage sub-make two more, so the time is about the total over two: 85 to
+95 minutes, under the 120-minute limit with 25 to 35 minutes to spare.
+Without the shared models it would be about 110 to 120. The grouping of the
 C++ should take some minutes off these figures, which were not measured again
 with it. These figures are estimates from the items above. A whole cold ``make ci`` was not timed for this change,
 because the machine stayed at a load average of 20 to 33 on eight cores
@@ -1423,11 +1426,11 @@ not built yet, or a weakness found by a probe or by reasoning.
   ``make coverage-ci`` has not been run on the merged RTL, so its report will
   print ``NO REASON RECORDED`` for points that moved until the reasons are
   refreshed from a new run.
-- A cold ``make ci`` is estimated at about 25 to 30 minutes on eight cores,
-  more than the fifteen aimed at, and about 95 to 105 minutes on two, which
-  leaves only 15 to 25 minutes of the 120-minute limit (see "CI time"). The
+- A cold ``make ci`` is estimated at about 23 to 28 minutes on eight cores,
+  more than the fifteen aimed at, and about 85 to 95 minutes on two, which
+  leaves 25 to 35 minutes of the 120-minute limit (see "CI time"). The
   largest items are the builds and runs of ``coverage-ci`` and the 30 drawn
-  mutant rows, each of which compiles its unit's fast code again. A whole
+  mutant rows, each of which verilates its unit's testbench again. A whole
   cold run has not been timed since ``coverage-ci`` and ``formal-ci`` joined
   CI.
 - Checker mutant rows 62, 63 and 64 survive ``test-seq``: with the compare of
