@@ -60,13 +60,15 @@ mutant row no longer waits for its unit's test on the usual model, which CI
 does not build. A unit test that fails on the unchanged RTL fails
 ``coverage-ci`` instead, so CI still fails.
 
-Longer items stay outside CI, each under a make target of its own and with
-its last result in this document: ``test-datapath-full``,
-``test-top-perf``, ``mmarray_smoke_full``, ``campaign-recovery``,
-``detect``, ``mutants-checkers``, ``make coverage`` (full size) and the tasks
-of ``make formal`` that ``formal-ci`` leaves out (lkb_regs, the reachability
-of lkb_seq, the PE residue lemmas and ``seq_eqv``). Their run times are given
-with their results (Formal, Coverage, the campaign and the detection runs).
+Longer items stay outside CI, each under a make target of its own.
+``test-datapath-full`` and ``test-top-perf`` give the figures of the results
+table that name them. ``campaign-recovery``, ``detect``,
+``mutants-checkers`` and the tasks of ``make formal`` that ``formal-ci``
+leaves out (lkb_regs, the reachability of lkb_seq, the PE residue lemmas and
+``seq_eqv``) have their last results in their own sections below, with run
+times for the campaign, the detection runs and the proofs. ``make coverage`` at full size has not
+been run, and ``mmarray_smoke_full`` (lkb_mmarray alone at full size) has no
+recorded result.
 
 CI time
 ~~~~~~~
