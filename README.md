@@ -170,15 +170,20 @@ The test command is
 make ci
 ```
 
-which runs `make lint`, `make elab`, `make test` and `make mutants` side by
-side. It needs Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with
-the `cryptography`, `kyupy` and `numba` packages, OpenSSL's libcrypto headers
+which runs `make lint`, `make elab`, every test of `make test`,
+`make mutants`, `make coverage-ci` and `make formal-ci` side by side. The
+unit tests and the reduced top-level tests run once, on the coverage models
+of `make coverage-ci`. It needs Verilator 5.052, slang, Yosys with
+`read_slang`, SymbiYosys with yices and bitwuzla, Python 3 with the
+`cryptography`, `kyupy` and `numba` packages, OpenSSL's libcrypto headers
 (`libssl-dev`), ccache, and the OpenROAD flow scripts with the ASAP7 platform
 in `$FLOW_HOME`, because the detection sample synthesizes one PE, and
 lkb_fadd with the units that check it. `.ci/run` installs the packages and
 then runs it. `make test` also checks the register header (`test-regmap`)
 and that every test named in `doc/design_review.rst` exists
 (`test-review`). The full-size datapath test (`make test-datapath-full`),
-the long top-level runs (`make test-top-perf`), the campaigns, the whole
-detection runs, the proofs, coverage, the layout and the gate-level check run
-outside CI, and `doc/verification.rst` lists every target.
+the long top-level runs (`make test-top-perf`), the checker mutants
+(`make mutants-checkers`), the campaigns, the whole detection runs, the
+longer proofs (`make formal`), full-size coverage (`make coverage`), the
+layout and the gate-level check run outside CI, and `doc/verification.rst`
+lists every target.
