@@ -252,12 +252,13 @@ Retry of both after a full flush, s = 32   143 cycles       227         ``test-d
 Retry of both after a full flush, s = 64   235 cycles       329         ``test-datapath-full``
 Stuck-at detection coverage, one PE        99.95% on a      99%         ``detect-pe``
 (run stopped, see below)                   sample of
-                                           49,110 faults
-Stuck-at detection coverage, lkb_fadd      100.00% on a     99%         ``detect-fadd``
-with its downstream checks                 sample of
-                                           24,570 faults
+                                           57,294 faults
+Stuck-at detection coverage, lkb_fadd      96.15% on a      99%         ``detect-fadd``
+with its downstream checks (run stopped,   sample of
+target missed, see below)                  4,095 faults
 Transient recovery of alarmed RSA-2048     339 of 342       95%         ``campaign-recovery``
-runs, 2,000 flips                          (99.1%)
+runs, 2,000 flips, earlier RTL (see        (99.1%)
+below)
 lkb_fadd alone, worst slack at 480 MHz     +288.5 ps        0           ``synth-fadd``
 One PE alone, worst slack at 480 MHz       +172.6 ps        0           ``synth-pe``
 Reduced top level, worst slack at 480 MHz  +215.9 ps        0           ``synth-reduced``
@@ -265,9 +266,9 @@ Whole design, worst slack at 480 MHz       +88.7 ps         0           ``synth`
 =========================================  ===============  ==========  ====================
 
 The held write of lkb_fadd adds one cycle to every operation. The figures of
-``test-top-perf``, ``test-datapath-full``, ``campaign-recovery`` and
-``detect-fadd`` above were measured before it and have not been measured
-again.
+``test-top-perf``, ``test-datapath-full`` and ``campaign-recovery`` above
+were measured before it. The run of ``campaign-recovery`` on the final RTL
+did not finish (below).
 
 The pair figures are the median distance between the issues of successive
 p and q multiplication pairs; the architecture's estimates are 214 and 418
@@ -304,7 +305,7 @@ elaborated design by ``dv/campaign/gen_state.py`` at build time:
 ===============  ==========  ================================================
 Group            Bits        Registers
 ===============  ==========  ================================================
-array            37,203      lkb_mmarray except the two groups below
+array            38,336      lkb_mmarray except the two groups below
 accumulator      21,760      each PE's product register, carried high part
                              and lkb_mmpe_acc
 residue          15,640      lkb_resid and the PE residue checks
@@ -362,9 +363,11 @@ for example the flips that a stopped run left unclassified. ``CAMP_RUN``
 names the run's folder, so that two parts of one campaign can run side by
 side on the same fault-free runs and slots.
 
-The last run, on the current RTL with ``CAMP_PARALLEL_full=7``, classified
-every one of the 2,000 flips in 55 minutes of wall time (14,477 s of
-processor time in the forked runs):
+The last complete run was on the RTL before the held write of lkb_fadd, the
+PE-local checks, the retirement rule, the mask copies and the chain bit of
+forwarded words. With ``CAMP_PARALLEL_full=7`` it classified every one of
+the 2,000 flips in 55 minutes of wall time (14,477 s of processor time in
+the forked runs):
 
 ===========  ======  =====  =========  =========  =====  =====  ====
 Group        Bits    Flips  No effect  Recovered  Fault  Wrong  Hang
@@ -384,8 +387,24 @@ cycles and a maximum of 210 over the 323 recovered runs that converged,
 within the limit of 226. The three runs that did not recover flip bit 16 of
 the public exponent's row (``row_reg[2]`` of either window decoder). Each
 raised the same SEQ alarm again after every rollback and ended in FAULT with
-nothing released. A rollback now reads that row again, and the campaign has
-not been run since (known issues).
+nothing released. A rollback now reads that row again.
+
+The campaign was run again on the final RTL (commit 942b5d8) with
+``CAMP_PARALLEL_full=3``, on a machine shared with other long jobs whose
+load stayed between 20 and 30, and it did not finish. Its model took 44
+minutes to build. The fault-free runs of the four jobs (324,742 cycles and
+3,139 commits each, 674 to 937 s of processor time) took 51 to 80 minutes
+of wall time, because three simulations ran at a time and the fourth waited
+for a slot. The forked runs then had 10.5 minutes before the run was stopped,
+90 minutes after it started. They classified 179 of the 2,000 flips: 151
+with no effect and 28 recovered after an alarm (8 in the array, 5 in the
+accumulator, 1 in the residue and 14 in the sequencer group), and none ended
+in FAULT, released a wrong output or hung. Every one of them converged
+early, and none was carried to the end. Their retry cost had a median of
+100 cycles and a maximum of 128. Short runs go first, so these flips are
+not a random sample of the plan, and they give no recovery share.
+So the recovery of the final RTL has not been measured at full size, and
+the figures above are those of the earlier RTL (known issues).
 
 An earlier run, on the RTL before the lkb_seq hardening and the retry of one
 chain, classified 1,864 runs before it was stopped. Of its 342 alarmed runs,
@@ -437,20 +456,49 @@ and not as detected. That makes the figure a lower bound.
 
 The PE is PE 16 of the full-size array, recorded in test ``detect`` (six
 MONTMUL jobs at random lengths, two of them putting the fix pass in PE 16,
-and one MODEXP, 16,373 cycles). With the PE-local checks (``design.rst``)
-its netlist has 397,882 faults, 311,458 after collapsing. The run of
-``make detect-pe`` on this whole list did not finish on a heavily loaded
-machine, where it was stopped after 73,676 faults, about a quarter of the
-list, in 100 minutes. The report written with ``--report-only`` from the
-first 49,110 faults, done after 82 minutes, is the figure given here.
-Because the run takes the faults in a seeded random order, they are a random
-sample of the list. On them the coverage is 99.95%: 11,097 detected, 5 missed, 13,404 with no effect and 24,604 alarm only. With 5
-misses in 11,102 faults that corrupt a result, the 95% upper bound on the
-share of misses is about 0.1%, so the whole list is expected to meet the
-target, but that is an estimate and not the measured figure. Three of the
-five misses are on the inverted ``retired`` input and its buffer, which gate
-the starts and the outgoing flags for the main logic and the predictions
-alike, and the other two are on ``qf_data`` and ``a_reg``.
+and one MODEXP, 18,068 cycles). With the PE-local checks (``design.rst``)
+its netlist has 393,914 faults, 308,458 after collapsing.
+
+``make detect-pe`` with ``DETECT_JOBS=2`` was run on this whole list on the
+final RTL (commit 942b5d8) and did not finish. It was stopped after 73
+minutes, on a machine shared with other long jobs, with 14 of its 76
+batches done: 57,294 faults, 19% of the list.
+Because the run takes the faults in a seeded random order, they are a
+random sample of the list. The report written from them with
+``--report-only`` gives 99.95%: 13,056 detected, 7 missed, 15,714 with no
+effect and 28,517 alarm only. With 7 misses in 13,063 faults that corrupt a
+result, the 95% upper bound on the share of misses is about 0.11%, so the
+whole list is expected to meet the target, but that is an estimate and not the measured
+figure. The misses of the sample:
+
+- ``qf_data``: ``_25956_/Y`` stuck at 1, ``qf_data[1]`` wrong in cycle
+  2,406, consumed in cycle 2,433
+- ``qf_data``: ``_25974_/A`` stuck at 0, ``qf_data[8]`` wrong in cycle
+  2,407, consumed in cycle 2,433
+- ``u_ctl.fix_f``: ``_16726_/Y`` stuck at 0, ``qf_valid[0]`` wrong in
+  cycle 2,406, consumed in cycle 2,433
+- ``u_ctl.fix_resolve_t1``: ``_16724_/B`` stuck at 1, ``qf_valid[0]`` wrong
+  in cycle 2,406, consumed in cycle 2,433
+- ``u_ctl.iter``: ``_21172_/A`` stuck at 0, ``qf_valid[0]`` wrong in cycle
+  2,406, consumed in cycle 2,433
+- ``u_ctl.mode``: ``_21198_/Y`` (also ``_21199_/B``) stuck at 1,
+  ``m_link_sum[0]`` wrong in cycle 2,918, consumed in cycle 2,949
+- ``u_ctl.words_emit``: ``_16721_/A`` stuck at 0, ``qf_valid[0]`` wrong in
+  cycle 2,406, consumed in cycle 2,433
+
+Each miss is named by the register that its pin drives first, and none
+raised an alarm in time. Five of them lose the valid flag of the fix-pass
+quotient at the fix-pass start in PE 16. ``_16721_/A`` and ``_21172_/A`` are
+the inverted ``retired`` input, which gates the starts for the main logic
+and the predictions alike, ``_16724_`` takes the start that it gates, and
+``_16726_`` drives the fix flag (``u_ctl.fix_f``). The two ``qf_data``
+misses are buffers of single quotient bits, and the ``u_ctl.mode`` miss is
+on the mode decode of a pass start.
+
+An earlier run, on an earlier netlist of the PE (397,882 faults, 311,458
+after collapsing), was stopped after 73,676 faults in 100 minutes. Its first 49,110 faults gave 99.95% with 5 misses, three of them
+on the inverted ``retired`` input and its buffer, and the other two on
+``qf_data`` and ``a_reg``.
 
 ``make detect-pe`` prints the report with every miss and writes it to
 ``build/detect/pe.report``. A stopped run resumes from
@@ -473,7 +521,7 @@ connected as in lkb_top, and ``make synth-fadd-detect`` synthesizes it with
 the keep list of every synthesis, so lkb_fadd stays a hierarchy of its own
 and only its cells get faults. Every input that does not come from lkb_fadd
 is replayed from test ``detect_fadd`` (MONTMULs on random moduli and an
-RSA_CRT job, 10,682 cycles covering every opcode that jobs issue). The
+RSA_CRT job, 10,847 cycles covering every opcode that jobs issue). The
 fourteen SRAM macros are cut out of the netlist, and ``scripts/detect.py``
 models them for every machine: it rebuilds the fault-free contents from the
 recorded writes, which begin with the sweep, and checks every fault-free read
@@ -492,14 +540,32 @@ other chain has an operation in flight is not credited, because lkb_fmgr
 then lets the other chain commit. The report gives the alarm sources of each
 detected fault, with a count per source.
 
-lkb_fadd runs as two copies in lockstep (``design.rst``). On a random sample
-of 24,570 of its 132,116 collapsed faults the coverage is 100.00%: 1,231
-detected, none missed, 8,437 with no effect and 14,902 alarm only, every
-detection by lkb_fadd's own compare. The 95% upper bound on the share of
-misses is 0.24%. The sample ran on the RTL before the last timing change of
-lkb_fadd, and the whole list did not finish (known issues). Before this
-harness credited lkb_resid and lkb_opmem, the whole list was run with
-lkb_fadd's own alarms only, on the final RTL of lkb_fadd and with the
+lkb_fadd runs as two copies in lockstep (``design.rst``). On the final RTL
+(commit 942b5d8) the netlist has 167,048 faults in lkb_fadd, 134,132 after
+collapsing. ``make detect-fadd`` with ``DETECT_JOBS=1`` was run on this
+whole list and did not finish. It was stopped after 72 minutes with one of
+its 33 batches done: 4,095 faults, 3% of the list. On them the coverage is
+96.15%, below the target: 50 detected (35 by lkb_fadd's own compare and 15
+by lkb_resid), 2 missed, 1,379 with no effect and 2,664 alarm only. Both
+misses are stuck outputs of flops of the held write data, which lie after
+the copies' compare:
+
+- ``u_fadd.wr_data``: ``u_fadd.wr_data[40]$_SDFF_PN0_/Q`` stuck at 1,
+  ``bank5_word1_wdata[8]`` wrong in cycle 2,249, consumed in cycle 2,251
+- ``u_fadd.wr_data``: ``u_fadd.wr_data[59]$_SDFF_PN0_/Q`` stuck at 0,
+  ``bank5_word1_wdata[27]`` wrong in cycle 2,249, consumed in cycle 2,251
+
+Neither raised an alarm in time. With 52 faults that corrupt a result, the
+sample is too small to give the coverage of the whole list, but the two
+misses show a weakness of the held write (known issues).
+
+An earlier sample ran on the RTL before the last timing change of lkb_fadd.
+On a random sample of 24,570 of its 132,116 collapsed
+faults the coverage was 100.00%: 1,231 detected, none missed, 8,437 with no
+effect and 14,902 alarm only, every detection by lkb_fadd's own compare. The
+95% upper bound on the share of misses is 0.24%. Before this harness
+credited lkb_resid and lkb_opmem, the whole list was run with lkb_fadd's own
+alarms only, on an earlier RTL of lkb_fadd and with the
 flattening before the fix of the assignment chains, and gave 100.00% as well:
 12,132 detected, none missed, 44,275 with no effect and 75,305 alarm only of
 131,712 faults, in 90 minutes on three cores. The same sample measured on the
@@ -1198,18 +1264,29 @@ not built yet, or a weakness found by a probe or by reasoning.
 - The failing chain's multiplication runs to its end before its retry, so an
   early fault costs as much as a late one. The 4,095-cycle fallback for a dropped operation that never ends (review
   case C8) is covered by reasoning only.
-- The full recovery campaign has not been run since a rollback of lkb_seq
-  reads the row of e again. Its three runs that ended in FAULT flipped bit 16
-  of that row, and ``test-top-fault`` ``seq_erow`` makes the same flip in the
-  reduced build, where the job now recovers.
+- ``make campaign-recovery`` did not finish on the final RTL (commit
+  942b5d8). It was stopped after 90 minutes on a loaded machine with 179
+  of its 2,000 flips classified, the short runs first (151 with no effect,
+  28 recovered, none in FAULT, wrong or hung). The recovery share, the
+  retry costs and the wrong and hang counts of the final RTL are therefore
+  not measured at full size. The last complete run, on the RTL
+  before the held write of lkb_fadd, had three runs that ended in FAULT after
+  flipping bit 16 of the row of e. A rollback of lkb_seq now reads that row
+  again, and ``test-top-fault`` ``seq_erow`` makes the same flip in the
+  reduced build, where the job recovers.
 - The campaign's digest leaves out the datapath units' state. Its shortcut
   rests on two successive matches after every operation in flight at the
   flip has committed, and on the 2.5% of converged runs that are carried to
   the end. A run shifted by an odd number of cycles never converges, because
   the phase bits stay in the digest, so it runs to the end.
-- The stuck-at detection coverage of lkb_fadd with its downstream checks
-  (``make detect-fadd``) was measured on a random sample of 24,570 of the
-  132,116 collapsed faults, not on the whole list, and on the RTL before the
+- ``make detect-fadd`` did not finish on the whole list of the final RTL
+  (commit 942b5d8). It simulated 4,095 of the 134,132 collapsed faults before
+  it was stopped, and on them the coverage is 96.15% (50 of 52), below the
+  99% target. Both misses are stuck outputs of the held write data register
+  (``u_fadd.wr_data`` bits 40 and 59), after the copies' compare, and
+  corrupt a bank write with no alarm before the next commit decision. The
+  coverage of 100.00% measured earlier comes from a random sample of 24,570
+  faults on the RTL before the
   last timing changes of lkb_fadd (the zero detect of the lanes, the PRODNT
   bit and the held write). ``make detect-sample`` has not been run on the
   held write either. The whole list was run only by the earlier harness that
@@ -1225,11 +1302,13 @@ not built yet, or a weakness found by a probe or by reasoning.
   reaches the bank and is seen only by lkb_resid's write-path residue at
   ``op_end`` (``test-fadd-smoke``). The held request, bank, row and side are
   checked against the check copy's held address at the port.
-- ``make detect-pe`` on the PE with its local checks did not finish. It
-  simulated 49,110 of the 311,458 collapsed faults (a random sample) and
-  was stopped, so the PE's coverage of 99.95% is measured on that sample
-  only. The five misses of the sample are listed above. The PE trace has no
-  retired neighbour.
+- ``make detect-pe`` did not finish on the whole list of the final RTL
+  (commit 942b5d8). It simulated 57,294 of the 308,458 collapsed faults (a
+  random sample) before it was stopped, so the PE's coverage of 99.95% is
+  measured on that sample only. Its seven misses, each with no alarm, are
+  listed under "Detection coverage", five of them on the gated start of the fix
+  pass and the inverted ``retired`` input. The PE trace has no retired
+  neighbour.
 - A double flip in lkb_seq's job word still ends the job with FAULT under its
   own tag and with its own slot cleared, although the complemented copy
   could let it recover. A prepared descriptor flipped in its own issue cycle
@@ -1263,10 +1342,8 @@ not built yet, or a weakness found by a probe or by reasoning.
   on the PE before its local checks were added, and its result is given
   there. The top level is not laid out, and hold is checked only in the PE's
   layout.
-- The recovery campaign (``make campaign-recovery``), the detection run of
-  lkb_fadd (``make detect-fadd``) and ``make synth`` at full size have not
-  been run on the merged RTL, so their figures are those of the RTL before
-  this change. ``make detect-pe`` ran on a sample only (above).
+- ``make synth`` at full size has not been run on the merged RTL, so its
+  figures are those of the RTL before this change.
 - The first A row of an operation arrives in exactly the cycle its first pass
   start is decoded. A longer read latency than ``LKB_RD_LAT`` = 3 would need a
   later first round, or raises ``ARR_CTL``.

@@ -95,15 +95,19 @@ Fault campaigns, outside CI with a small sample of each in CI:
 
 - `make campaign-recovery` flips 2,000 single bits of array, accumulator,
   residue and sequencer state during RSA-2048 jobs, each run forked from the
-  fault-free simulation at its flip. Its last run, on the RTL before the
-  changes listed under Measured results, classified all 2,000: 339 of the
-  342 alarmed runs recovered, three ended in FAULT, and none released a
-  wrong output or hung.
+  fault-free simulation at its flip. Its last complete run, on the RTL
+  before the changes listed under Measured results, classified all 2,000:
+  339 of the 342 alarmed runs recovered, three ended in FAULT, and none
+  released a wrong output or hung. A run on the final RTL did not finish:
+  stopped after 90 minutes on a loaded machine, it had classified 179 of
+  the 2,000 flips, the short runs first, and the 28 of them that raised an
+  alarm recovered.
 - `make detect` measures stuck-at detection coverage of one synthesized PE,
   and of lkb_fadd together with the units that check its results, with
-  kyupy. Both meet the 99% target on random samples of their faults, and
-  neither whole fault list has been run on the current RTL
-  (`doc/verification.rst`).
+  kyupy. The runs on the whole fault lists of the final RTL did not finish.
+  The PE meets the 99% target on the random sample of its faults that was
+  done, and lkb_fadd misses it on its small sample, with two misses in the
+  held write data (`doc/verification.rst`).
 
 `make coverage-ci` measures line coverage of every RTL module and the
 functional coverage bins at the reduced size, with every uncovered line and
@@ -141,19 +145,20 @@ is argued in `doc/verification.rst`, not proved.
 | Retry of one chain of a pair after a PE alarm, s = 32 and s = 64 | 128 and 230 cycles | 227 and 329 (one multiplication, 127 and 229 cycles, plus 100) | `make test-datapath-full` |
 | Retry of one chain after a ring buffer, feed, fix bus, result word, tag or ECC alarm, s = 32 and s = 64 | at most 129 and 231 cycles | 227 and 329 | `make test-datapath-full` |
 | Retry of both multiplications after a full flush, s = 32 and s = 64 | 143 and 235 cycles | 227 and 329 | `make test-datapath-full` |
-| Transient recovery after an alarm, RSA-2048, 2,000 flips | 339 of 342 (99.1%) | 95% | `make campaign-recovery` |
-| Retry cost in the recovery campaign, worst run | 210 cycles | 226 | `make campaign-recovery` |
-| Stuck-at detection coverage, one PE (random sample of 49,110 of 311,458 faults; the whole-list run did not finish) | 99.95% | 99% | `make detect-pe` |
-| Stuck-at detection coverage, lkb_fadd with its downstream checks (sample of 24,570 faults) | 100.00% | 99% | `make detect-fadd` |
+| Transient recovery after an alarm, RSA-2048, 2,000 flips (earlier RTL; the run on the final RTL did not finish) | 339 of 342 (99.1%) | 95% | `make campaign-recovery` |
+| Retry cost in the recovery campaign, worst run (earlier RTL) | 210 cycles | 226 | `make campaign-recovery` |
+| Stuck-at detection coverage, one PE (random sample of 57,294 of 308,458 faults in 73 minutes; the whole-list run was stopped there) | 99.95% | 99% | `make detect-pe` |
+| Stuck-at detection coverage, lkb_fadd with its downstream checks (random sample of 4,095 of 134,132 faults in 72 minutes; the whole-list run was stopped there) | 96.15% (2 misses) | 99% | `make detect-fadd` |
 | One PE alone, worst slack at 480 MHz, slow corner, before placement | +172.6 ps | 0 | `make synth-pe` |
 | Reduced top level (4 PEs), worst slack at 480 MHz | +215.9 ps | 0 | `make synth-reduced` |
 | Whole design, worst slack at 480 MHz | +88.7 ps | 0 | `make synth` |
 | Whole design, cells | 2,189,729 | | `make synth` |
 
 The held write of lkb_fadd adds one cycle to every operation, and so to the
-retry limits. The figures of `test-top-perf`, `campaign-recovery`, `detect-fadd` and `synth` above were
+retry limits. The figures of `test-top-perf`, `campaign-recovery` and `synth` above were
 measured on the RTL before it and before the PE-local checks, the
-retirement rule, the mask copies and the chain bit of forwarded words, and
+retirement rule, the mask copies and the chain bit of forwarded words. The
+run of `campaign-recovery` on the final RTL did not finish, and the others
 have not been measured again.
 
 `doc/verification.rst` lists every test target and the known issues, and
