@@ -30,9 +30,9 @@ CAMP_WATCHDOG_reduced := 4000000
 
 CAMP_RUN ?= run
 
-# Retry limit of RSA-2048: one 1,024-bit multiplication (126 cycles) plus 100.
+# Retry limit of RSA-2048: one 1,024-bit multiplication (127 cycles) plus 100.
 # The sample prints its retry costs without a limit.
-CAMP_RETRY_LIMIT_full := 226
+CAMP_RETRY_LIMIT_full := 227
 CAMP_RETRY_LIMIT_reduced := 0
 
 # State list of the elaborated design, then the generated digest and flip module
