@@ -394,54 +394,79 @@ laid out. The paths outside the PE are timed only before placement
 
 ``make pnr`` runs the stock flow on ``lkb_mmpe`` with ``syn/pnr_pe.mk``, which
 takes the synthesis settings of ``syn/config.mk`` and adds the floorplan
-(45% core utilization, placement density 0.62) and a repair margin of 20 ps
+(40% core utilization, placement density 0.58) and a repair margin of 20 ps
 for setup and 15 ps for hold, and with ``syn/constraint_pnr_pe.sdc``. Setup is
 timed at the slow corner (WC) and hold at the fast corner (BC), and the
 report gives both checks at both corners. The SDC puts the ring link wire
 between two PEs into the port budgets on both sides: an input arrives 50 ps
 of clock-to-output plus 150 ps of wire after the edge at most and 20 ps at
 least, and an output must reach the pins 150 ps of wire plus 40 ps of setup
-before the edge, and be held 10 ps after it. After the flow,
-``syn/pnr_corners.tcl`` times the routed block with the extracted parasitics
-and writes worst and total negative slack, failing endpoints and power per
-corner, cell area against the core and the count of unrouted nets, and
-``scripts/pnr_report.py`` prints them with the router's last violation count
-and fails if a figure is missing or cannot be parsed, if a slack is negative,
-or if a net is unrouted or a violation is left. The run takes hours, so it
-runs outside CI, and ``PNR_CORES`` sets its threads.
+before the edge, and be held 10 ps after it. The edge these delays count from
+is the clock at a flop of the block (``-reference_pin`` on the clock pin of
+the first register by name), not the ideal edge at the ``clk`` port. In the
+ring the neighbouring PE launches and captures through a clock tree like this
+one, so after clock tree synthesis the port budgets move with the insertion
+delay of the corner being timed, and before it the two edges are the same.
+After the flow, ``syn/pnr_corners.tcl`` times the routed block with the
+extracted parasitics and writes worst and total negative slack, failing
+endpoints and power per corner, cell area against the core and the count of
+unrouted nets, and ``scripts/pnr_report.py`` prints them with the router's
+last violation count and fails if a figure is missing or cannot be parsed, if
+a slack is negative, or if a net is unrouted or a violation is left. The run
+takes hours, so it runs outside CI, and ``PNR_CORES`` sets its threads.
 
-The one run so far (about three hours on six threads of a machine shared
-with other builds) laid out the PE as it was before its local checks, so it
-is one check of the flow and the constraints, not of the current PE. It did
-not finish. Detailed routing was stopped in its second iteration, after the
-first had left 11,144 violations, because it could not end within the time
-available and its 17.5 GB left too little memory for the other builds. So
-there is no routed result, no corner report and no DRC count. The stages
-that did finish gave:
+Two runs have been made, and neither has a routed result. Both were stopped
+in detailed routing, which needs about 17 GB with six threads and would have
+run on for hours more. So there is no corner report from the routed block
+and no DRC count. The figures below come from the flow's own reports after
+each stage, with parasitics estimated from placement and global routing.
 
-=======================  ===================================================
-Stage                    Result
-=======================  ===================================================
-Synthesis                7,728 um2 of cells (``lkb_mmpe`` with its kept
-                         checkers and copies)
-Placement                71,626 instances, 8,142.6 um2, 47.6% of the core
-Clock tree               78,181 instances, worst setup slack +25.9 ps at
-                         WC, no failing endpoint, clock latency 251 to
-                         300 ps
-Global route             worst setup slack -193.3 ps, total -454.2 ps
-=======================  ===================================================
+The first run laid out the PE as it was before its local checks, with the
+port delays counted from the ideal clock. After global routing setup missed
+by 193.3 ps (total -454.2 ps). Hold repair at the fast corner had padded the
+inputs with up to 500 ps of buffers, because every flop of the block sees the
+clock about 250 ps after the ideal edge, and the inputs that feed the product
+stage directly (``s_op_nt`` through the operand select and the product tree
+into ``prod_par_reg``) then missed setup. Detailed routing left 11,144
+violations after its first iteration and was stopped in the second.
 
-The miss after global routing is a fault of the constraints rather than of
-the PE. The port delays are referenced to the ideal clock, while every flop
-of the block sees the clock about 250 ps later after the clock tree. Hold
-repair at the fast corner therefore padded every input path with up to
-500 ps of buffers, and the inputs that feed the product stage directly
-(``s_op_nt`` through the operand select and the product tree into
-``prod_par_reg``) then missed setup. In the ring the upstream PE launches
-from the same clock tree, so its outputs arrive that much later too. The
-next run must reference the port delays to the block's own clock insertion
-(a virtual clock with that source latency, or the clock pin of a boundary
-register), which is not a relaxation of the clock.
+The second run, on the current PE with the port delays counted from a flop's
+clock pin and the looser floorplan, took 2 hours 30 minutes up to the end of
+the first detailed routing iteration on a machine whose load stood at 20 to
+30 on eight cores, and was stopped there to leave memory for the CI check.
+
+=======================  ==========================================  ==========================================
+Stage                    First run (PE before its local checks)      Second run (current PE)
+=======================  ==========================================  ==========================================
+Placement                71,626 instances, 8,142.6 um2, 47.6% of     8,213 um2, 42% of the core
+                         the core
+Clock tree               78,181 instances, worst setup slack         worst setup slack +27.6 ps at WC, no
+                         +25.9 ps at WC, no failing endpoint,        failing endpoint, latency 258 to 320 ps
+                         latency 251 to 300 ps                       at WC, 2,083 hold buffers (worst hold
+                                                                     -50.9 ps with the 15 ps margin)
+Global route             worst setup slack -193.3 ps, total          8,446 um2 (44%), no overflow on any
+                         -454.2 ps                                   layer, worst setup slack -8.1 ps at WC
+                                                                     on one endpoint (total -8.1 ps), worst
+                                                                     hold slack +14.6 ps at BC, minimum
+                                                                     period 2,091 ps (478.2 MHz), 97 mW at WC
+Detailed route           11,144 violations after iteration 0,        74,713 instances, 9,541 violations after
+                         stopped in iteration 2                      iteration 0 (34 minutes, 16.5 GB),
+                                                                     stopped at the start of iteration 1
+=======================  ==========================================  ==========================================
+
+The one failing path of the second run is again an input: ``s_op_nt[30]``
+arrives 200 ps after the reference flop's clock, goes through two hold
+buffers (54 ps) and the operand select into the product tree and ends at
+``prod_par_reg[1]``, 8.1 ps late at WC. The hold buffers are there because
+the input registers (``op1_b_reg``, ``op1_nt_reg``) sit up to about 50 ps
+later in the clock tree than the reference flop, while the input's minimum
+delay is only the 20 ps of clock-to-output. The same input net also feeds the product tree directly, so the
+hold buffers placed for the input register sit on the product path as well.
+Buffering only the register's branch, or timing the product stage from the
+input register at the cost of a cycle, would remove them. Detailed routing
+usually moves such a figure by a few picoseconds either way, so the PE ends
+close to 480 MHz (478 MHz by this estimate), but that is not a routed
+result.
 
 Known issues
 ------------
@@ -459,6 +484,9 @@ Known issues
 #. The PE is about 61,600 cells, so the 32 PEs of the full design are about
    2 million cells. The checker of the product tree (28,024 cells) is now
    larger than the tree it checks.
-#. ``make pnr`` has not produced a routed PE yet (Layout of one PE, above),
-   so setup after routing and hold are not checked, and the top level is not
-   laid out.
+#. ``make pnr`` has not produced a routed PE (Layout of one PE, above).
+   After two runs, the best figure is from the second, after global routing:
+   setup at WC misses 480 MHz by 8.1 ps on one input path into the product
+   stage (478 MHz), hold at BC has +14.6 ps, and detailed routing was stopped
+   after its first iteration with 9,541 violations. Setup and hold after
+   routing are not checked, and the top level is not laid out.
