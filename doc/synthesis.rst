@@ -428,7 +428,8 @@ inputs with up to 500 ps of buffers, because every flop of the block sees the
 clock about 250 ps after the ideal edge, and the inputs that feed the product
 stage directly (``s_op_nt`` through the operand select and the product tree
 into ``prod_par_reg``) then missed setup. Detailed routing left 11,144
-violations after its first iteration and was stopped in the second.
+violations after its first iteration (iteration 0) and was stopped in the
+second.
 
 The second run, on the current PE with the port delays counted from a flop's
 clock pin and the looser floorplan, took 2 hours 30 minutes up to the end of
@@ -450,7 +451,7 @@ Global route             worst setup slack -193.3 ps, total          8,446 um2 (
                                                                      hold slack +14.6 ps at BC, minimum
                                                                      period 2,091 ps (478.2 MHz), 97 mW at WC
 Detailed route           11,144 violations after iteration 0,        74,713 instances, 9,541 violations after
-                         stopped in iteration 2                      iteration 0 (34 minutes, 16.5 GB),
+                         stopped in iteration 1                      iteration 0 (34 minutes, 16.5 GB),
                                                                      stopped at the start of iteration 1
 =======================  ==========================================  ==========================================
 
@@ -460,8 +461,9 @@ buffers (54 ps) and the operand select into the product tree and ends at
 ``prod_par_reg[1]``, 8.1 ps late at WC. The hold buffers are there because
 the input registers (``op1_b_reg``, ``op1_nt_reg``) sit up to about 50 ps
 later in the clock tree than the reference flop, while the input's minimum
-delay is only the 20 ps of clock-to-output. The same input net also feeds the product tree directly, so the
-hold buffers placed for the input register sit on the product path as well.
+delay is only the 20 ps of clock-to-output. The same input net also feeds
+the product tree directly, so the hold buffers placed for the input register
+sit on the product path as well.
 Buffering only the register's branch, or timing the product stage from the
 input register at the cost of a cycle, would remove them. Detailed routing
 usually moves such a figure by a few picoseconds either way, so the PE ends
