@@ -148,36 +148,50 @@ module lkb_seq_desc (
   // the R slot, so the table's own entry 0 slot holds the constant 1 instead.
   wire [5:0] acc_own = chain ? acc1 : acc0;
   wire [5:0] acc_oth = chain ? acc0 : acc1;
-  wire [5:0] tab_base = chain ? `LKB_SLOT_TAB1 : `LKB_SLOT_TAB0;
-  wire [5:0] rcon_id = `LKB_SLOT_RMOD + {3'd0, ctx, 1'b0};
-  wire [5:0] mod_id = `LKB_SLOT_MOD + {3'd0, ctx, 1'b0} + {4'd0, ctx};
 
+  // Every signal the functions read comes in as an argument, so a continuous assignment that
+  // calls them is re-evaluated whenever one of those signals changes
   function [OW-1:0] resolve;
     input [6:0] code;
+    input sel_chain;
+    input [1:0] sel_ctx;
+    input [3:0] tab_entry;
+    input [3:0] dec_entry;
+    input [5:0] acc_mine;
+    input [5:0] acc_other;
+    input [`LKB_ADDR_W-1:0] key_addr;
+    input [`LKB_ADDR_W-1:0] io_addr;
+    input [`LKB_ADDR_W-1:0] mod_addr;
+    reg [5:0] tab_first;
+    reg [5:0] rcon_slot;
+    reg [5:0] mod_slot;
     begin
+      tab_first = sel_chain ? `LKB_SLOT_TAB1 : `LKB_SLOT_TAB0;
+      rcon_slot = `LKB_SLOT_RMOD + {3'd0, sel_ctx, 1'b0};
+      mod_slot  = `LKB_SLOT_MOD + {3'd0, sel_ctx, 1'b0} + {4'd0, sel_ctx};
       case (code)
-        HBMOD:  resolve = {`LKB_BANK_HB, hb_mod, `LKB_SLOT_HB};
-        HBA:    resolve = {`LKB_BANK_HB, io_base + `LKB_IO_OFF_A, `LKB_SLOT_HB};
-        HBB:    resolve = {`LKB_BANK_HB, io_base + `LKB_IO_OFF_B, `LKB_SLOT_HB};
-        HBOUT:  resolve = {`LKB_BANK_HB, io_base + `LKB_IO_OFF_OUT, `LKB_SLOT_HB};
-        HBQINV: resolve = {`LKB_BANK_HB, key_base + `LKB_KEY_OFF_QINV, `LKB_SLOT_HB};
-        HBQ:    resolve = {`LKB_BANK_HB, key_base + `LKB_KEY_OFF_Q, `LKB_SLOT_HB};
-        ACC:    resolve = slot_opnd(acc_own);
-        NXT:    resolve = slot_opnd(partner(acc_own, chain));
-        NXTX:   resolve = slot_opnd(partner(acc_oth, !chain));
-        TABI:   resolve = slot_opnd(tab_base + {2'd0, tab});
-        TABW:   resolve = slot_opnd((dec == 4'd0) ? rcon_id : tab_base + {2'd0, dec});
-        RCON:   resolve = slot_opnd(rcon_id);
-        K1:     resolve = slot_opnd(rcon_id + 6'd1);
-        ONE:    resolve = slot_opnd(tab_base);
-        MDN:    resolve = slot_opnd(mod_id);
-        MDNT:   resolve = slot_opnd(mod_id + 6'd1);
-        MDNP:   resolve = slot_opnd(mod_id + 6'd2);
-        TMP0:   resolve = slot_opnd(chain ? 6'd1 : 6'd9);
-        TMP1:   resolve = slot_opnd(chain ? 6'd2 : 6'd10);
-        TMP2:   resolve = slot_opnd(chain ? 6'd5 : 6'd13);
-        KL:     resolve = slot_opnd((ctx == XQ) ? 6'd11 : 6'd3);
-        BASE:   resolve = slot_opnd({2'd0, chain, 3'd0});
+        HBMOD: resolve = {`LKB_BANK_HB, mod_addr, `LKB_SLOT_HB};
+        HBA: resolve = {`LKB_BANK_HB, io_addr + `LKB_IO_OFF_A, `LKB_SLOT_HB};
+        HBB: resolve = {`LKB_BANK_HB, io_addr + `LKB_IO_OFF_B, `LKB_SLOT_HB};
+        HBOUT: resolve = {`LKB_BANK_HB, io_addr + `LKB_IO_OFF_OUT, `LKB_SLOT_HB};
+        HBQINV: resolve = {`LKB_BANK_HB, key_addr + `LKB_KEY_OFF_QINV, `LKB_SLOT_HB};
+        HBQ: resolve = {`LKB_BANK_HB, key_addr + `LKB_KEY_OFF_Q, `LKB_SLOT_HB};
+        ACC: resolve = slot_opnd(acc_mine);
+        NXT: resolve = slot_opnd(partner(acc_mine, sel_chain));
+        NXTX: resolve = slot_opnd(partner(acc_other, !sel_chain));
+        TABI: resolve = slot_opnd(tab_first + {2'd0, tab_entry});
+        TABW: resolve = slot_opnd((dec_entry == 4'd0) ? rcon_slot : tab_first + {2'd0, dec_entry});
+        RCON: resolve = slot_opnd(rcon_slot);
+        K1: resolve = slot_opnd(rcon_slot + 6'd1);
+        ONE: resolve = slot_opnd(tab_first);
+        MDN: resolve = slot_opnd(mod_slot);
+        MDNT: resolve = slot_opnd(mod_slot + 6'd1);
+        MDNP: resolve = slot_opnd(mod_slot + 6'd2);
+        TMP0: resolve = slot_opnd(sel_chain ? 6'd1 : 6'd9);
+        TMP1: resolve = slot_opnd(sel_chain ? 6'd2 : 6'd10);
+        TMP2: resolve = slot_opnd(sel_chain ? 6'd5 : 6'd13);
+        KL: resolve = slot_opnd((sel_ctx == XQ) ? 6'd11 : 6'd3);
+        BASE: resolve = slot_opnd({2'd0, sel_chain, 3'd0});
         default: begin
           if (code < 7'd63) resolve = slot_opnd(code[5:0]);
           else resolve = {OW{1'b0}};
@@ -188,14 +202,16 @@ module lkb_seq_desc (
 
   function [LW-1:0] length;
     input [2:0] code;
+    input [LW-1:0] words_ctx;
+    input [LW-1:0] words_n;
     begin
       case (code)
-        LSC:     length = sc;
-        LSC1:    length = sc + 1'b1;
-        LS:      length = s;
-        LS1:     length = s + 1'b1;
+        LSC:     length = words_ctx;
+        LSC1:    length = words_ctx + 1'b1;
+        LS:      length = words_n;
+        LS1:     length = words_n + 1'b1;
         LTWO:    length = 8'd2;
-        LSC2:    length = {sc[LW-2:0], 1'b0};
+        LSC2:    length = {words_ctx[LW-2:0], 1'b0};
         default: length = 8'd0;
       endcase
     end
@@ -212,12 +228,27 @@ module lkb_seq_desc (
     endcase
   end
 
-  wire [OW-1:0] opnd_a = resolve(code_a);
-  wire [OW-1:0] opnd_b = (op == `LKB_OP_POW2) ? {`LKB_BANK_W0, pow_exp, 6'd0} : resolve(code_b);
-  wire [OW-1:0] opnd_d = resolve(code_d);
+  wire [OW-1:0] opnd_a = resolve(
+      code_a, chain, ctx, tab, dec, acc_own, acc_oth, key_base, io_base, hb_mod
+  );
+  wire [OW-1:0] opnd_b = (op == `LKB_OP_POW2) ? {`LKB_BANK_W0, pow_exp, 6'd0} : resolve(
+      code_b, chain, ctx, tab, dec, acc_own, acc_oth, key_base, io_base, hb_mod
+  );
+  wire [OW-1:0] opnd_d = resolve(
+      code_d, chain, ctx, tab, dec, acc_own, acc_oth, key_base, io_base, hb_mod
+  );
 
   assign desc = {
-    opnd_d, opnd_b, opnd_a, length(len_d), sc, length(len_b), length(len_a), ctx, chain, op
+    opnd_d,
+    opnd_b,
+    opnd_a,
+    length(len_d, sc, s),
+    sc,
+    length(len_b, sc, s),
+    length(len_a, sc, s),
+    ctx,
+    chain,
+    op
   };
 
   // Lengths are validated against the descriptor, so these high bits carry nothing
