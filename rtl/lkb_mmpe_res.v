@@ -201,14 +201,18 @@ module lkb_mmpe_res (
   reg [2*RW-1:0] fix_acc_reg;
   wire [RW-1:0] fix_word_res = res_add(fix_word[RW-1:0], fix_word[WW-1:RW]);
 
+  // The netlist shares one adder between the load and the accumulate, so an unknown sum would
+  // never clear without this reset
+  always @(posedge clk) begin
+    if (!rst_n) n_acc_reg <= ZERO;
+    else if (fix_clear_hi) n_acc_reg <= fix_word_res;
+    else if (fix_n_take) n_acc_reg <= res_add(n_acc_reg, fix_word_res);
+  end
+
   always @(posedge clk) begin
     if (fix_clear_hi) begin
-      n_acc_reg <= fix_word_res;
-      qf_res_reg <= res_add(
-          res_add(a_word[RW-1:0], a_word[WW-1:RW]), res_add(q_word[RW-1:0], q_word[WW-1:RW])
-      );
-    end else if (fix_n_take) begin
-      n_acc_reg <= res_add(n_acc_reg, fix_word_res);
+      qf_res_reg <= res_add(res_add(a_word[RW-1:0], a_word[WW-1:RW]),
+                            res_add(q_word[RW-1:0], q_word[WW-1:RW]));
     end
 
     if (fix_last) fix_mul_reg <= qf_res_reg * n_acc_reg;
