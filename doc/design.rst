@@ -760,6 +760,15 @@ The iteration and result word counts of each schedule are kept twice, the
 second copy in complement (``iter_inv_reg``, ``res_count_inv_reg``) so that
 synthesis cannot merge the two, and compared every cycle.
 
+The operation state (``state_reg``: idle, waiting or running) has a
+complemented copy as well (``state_inv_reg``). The copy steps from its own
+value on the same inputs, and ``ARR_CTL`` is raised while the two differ or
+either holds the unused code 3. Without it, a flip from run to idle, or to the
+unused code that the default arm sends back to idle, would drop the operation
+with no alarm. The copies stay apart until the flush, and the array passes
+this alarm on even when neither schedule is running or waiting, so it is
+raised after the operation has gone.
+
 Flush
 ~~~~~
 
@@ -1481,6 +1490,8 @@ Third failure, or a PE failure    Abort the job with status FAULT
 with no PE left to retire
 VERIFY alarm                      Abort with status VERIFY
 Sequencer alarm                   Roll lkb_seq back, count as a failure of the operation
+No progress for 8,191 cycles      Flush, then abort the job with status FAULT
+during a job (below)
 Every abort                       Abort counter + 1; at the threshold, lock
 Zeroize command or lock           Stop lkb_seq, cancel the running and queued jobs,
                                   sweep every bank, hold submission until the sweep ends
@@ -1567,6 +1578,26 @@ exponent                               or no pair is in flight
 Tag and end checks of both chains in   Both chains failed
 one cycle
 =====================================  =========================================
+
+Progress limit
+~~~~~~~~~~~~~~
+
+A fault in control can also leave a job waiting with no further alarm, so
+that no operation is issued or ends again. lkb_fmgr therefore counts the
+cycles of a running job (outside a flush) since its last issue, operation
+end, commit, retry or alarm. At 8,191 cycles it flushes the datapath, logs
+an ABORT entry with no source, and aborts the job with status FAULT after
+the flush, as it does at the flush limit.
+
+The longest legal gap at MAX_WORDS = 128 is about 1,200 cycles. The longest
+operation is a 128-word multiplication, which ends about 680 cycles after
+its issue (Budgets, below) and takes five rounds of the ring with 32 PEs or
+with four retired, and an operation issued behind the other chain's waits at
+most until that one has placed its last pass, about 530 cycles. The other
+steps of a job between two issues, such as the 64-row slot clear, are
+shorter. The limit is more than six times that gap. The checker of lkb_fmgr
+asserts in every simulation that the count stays at or below a quarter of
+the limit (2,047 cycles). The full-size gap is argued here and not measured.
 
 Budgets
 -------

@@ -400,10 +400,14 @@ worked through the RTL, and each row gives the outcome.
        start with an empty A queue, a count error). Control errors
        (ARR_CTL, RING, FEED, FIXBUS, FADD from the guard, RES_TAG) never
        open a chain flush. A dropped operation that has not ended after
-       4,095 cycles falls back to the full flush.
+       4,095 cycles falls back to the full flush. A job that stops in any
+       other way is flushed and aborted at the progress limit of lkb_fmgr
+       (8,191 cycles with no issue, end, commit, retry or alarm).
      - None
      - None needed.
-     - No test, by reasoning only.
+     - No test of the 4,095-cycle fallback, by reasoning only. The progress
+       limit: ``test-fmgr`` (progress limit), ``test-top-fault``
+       ``seq_ckpt`` (a job stopped after a SEQ alarm ends in FAULT)
    * - C9
      - The dropped operation writes its D slot. No operation in flight reads
        it (the join rule of lkb_seq), its tag is not written because it does

@@ -193,7 +193,8 @@ cycle count runs from the job's start to its completion.
 Code    Name      Abort  Meaning
 ======  ========  =====  =================================================================
 0x00    OK        no     The result is in the output region, which is now readable
-0x01    FAULT     yes    An operation failed three times, or no PE was left to retire
+0x01    FAULT     yes    An operation failed three times, no PE was left to retire, or
+                         the job made no progress for 8,191 cycles
 0x02    VERIFY    yes    RSA_CRT verification mismatch
 0x03    CANCEL    no     Cancelled by a zeroize or a lock
 0x04    INVALID   no     Invalid descriptor
@@ -314,14 +315,20 @@ COUNT read as zero.
 
 The entries of the alarms of one cycle are written together, oldest first in
 this order: the array's record, the array's record of the other chain, lkb_fadd,
-lkb_resid, lkb_seq, ECC, and then a LOCK or FLUSH entry. The array's record
-names the lowest PE in error. When PE errors of both chains arrive in one
+lkb_resid, lkb_seq, ECC, and then a LOCK, FLUSH or ABORT entry. The array's
+record names the lowest PE in error. When PE errors of both chains arrive in one
 cycle, the second record names the lowest PE in error of the other chain, so
 its entry sits at the index one below the first. An alarm entry reads ACTION 0
 until lkb_fmgr decides its event, and then gets the event's action. When more
 entries arrive than there are free places, the oldest ones are dropped and
 COUNT stays at 16. An entry dropped before its event is decided is lost with
 its action.
+
+A job that goes 8,191 cycles outside a flush with no operation issued, ended,
+committed or retried and no alarm is flushed and completes with FAULT. Its
+log entry has ACTION 3 (abort) and SOURCE 0, and the abort counts towards
+ABORT_THRESH like any other. A job without a fault stays far below this
+limit (see the design document, Progress limit).
 
 A PE is retired (its bit in RETIRED set, and ACTION 2 on its entries of the
 deciding event) when the first alarm of an operation and the first alarm of

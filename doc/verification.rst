@@ -127,6 +127,8 @@ Target                         Contents
                                every window rule, reset in mid-traffic. Three seeds.
 ``test-fmgr``                  lkb_fmgr against a model of the recovery policy: retry,
                                retirement, limits, VERIFY, lock, zeroize, error log.
+                               A job stalled to the progress limit is aborted with
+                               its ABORT entry, and one with slower operations is not.
                                NUM_PE 32 and 2.
 ``test-seq``                   lkb_seq against a behavioural datapath: MONTMUL, MODEXP
                                and RSA_CRT at one to eight words, checked against
@@ -738,8 +740,10 @@ a failing run adds nothing to the merge.
 
 The figures below come from one run of ``make coverage-ci`` on the current
 RTL (JOBS=2), in which every unit test and 75 of the 77 top-level runs
-passed. The two that failed, ``seq_ckpt`` and ``sched_state``, are new tests
-that are listed as known issues, and they add nothing to the merge. After
+passed. The two that failed, ``seq_ckpt`` and ``sched_state``, were new tests
+that hung at the time, and they add nothing to the merge. Both have passed
+since lkb_fmgr got its progress limit and lkb_mmsched its state copy, and
+``make coverage-ci`` has not been run again since. After
 that run ``first_cycle`` was changed (its lock rounds start their window
 reads one cycle later in each round and add window writes) and run again
 alone on a coverage model rebuilt from the same RTL, and its new database
@@ -841,10 +845,9 @@ The uncovered points and their reasons:
   localparams at elaboration, so it never runs in simulation.
 - ``lkb_mmcsa.v:64`` (block, line 64): Loop of the same constant function
   (groups_before).
-- ``lkb_mmsched.v:627`` (case, line 627): Reached by test-top-fault
-  sched_state, which fails (known issue: the flip to the unused state code
-  raises no alarm and the job never completes). A failing run writes no
-  database, so the line stays uncovered in the merge.
+- ``lkb_mmsched.v:649`` (case, line 649): Default arm of the complemented
+  state copy, reached only by a flip of the copy itself to code 3, which no
+  test makes (sched_state flips the state, not its copy).
 - ``lkb_secded_dec.v:17`` (block, lines 17-24): Constant function, called only
   for localparams at elaboration, so it never runs in simulation.
 - ``lkb_secded_dec.v:24`` (block, line 24): Loop of the same constant function
@@ -862,10 +865,6 @@ The uncovered points and their reasons:
   the compare, which raises VERIFY in the same cycle, and lkb_fmgr aborts
   every event that holds a VERIFY, so no rollback follows it. The arm guards
   against a rollback asked for in error.
-- ``lkb_seq.v:597`` (if, lines 597-599): Reached by test-top-fault seq_ckpt,
-  whose SEQ alarm comes with the rollback, but the test fails (known issue:
-  after the checkpoint's SEQ alarm the job never completes). A failing run
-  writes no database, so the line stays uncovered in the merge.
 - ``lkb_seq.v:628`` (elsif, lines 628-630): Unreachable in RTL simulation:
   both microcode copies are the same combinational table, so their words
   differ only when the two program counters differ, and then the count check
@@ -1171,18 +1170,19 @@ Test                                 What it does, and the holes it closes
                                      checkpoint of lkb_seq flipped (its parity, then
                                      a bit) while lkb_fmgr flushes for it. The job
                                      must end in FAULT with a SEQ entry of the
-                                     checkpoint reason. It fails (known issue)
+                                     checkpoint reason. It does so only at the
+                                     progress limit (known issue)
 ``test-top-fault`` ``sched_state``   Chain 0's array scheduler flipped from its run
-                                     state to the unused code 3 during an
-                                     exponentiation multiplication. An alarm must be
-                                     logged and the job must end OK or in FAULT. It
-                                     fails (known issue)
+                                     state to the unused code 3, and then to idle,
+                                     during an exponentiation multiplication. An
+                                     ARR_CTL alarm must be logged and the job must
+                                     end OK or in FAULT
 ===================================  ==============================================
 
 The fault injector has two new targets for them, ``FI_SEQ_CKPT`` and
-``FI_SCHED_STATE``. The two failing tests give up after 20,000 polls of
-``CQ_HEAD0`` instead of waiting for the watchdog, so they fail in about a
-minute. In ``first_cycle`` the window reads alone never met the first
+``FI_SCHED_STATE``. Both tests give up after 20,000 polls of ``CQ_HEAD0``
+instead of waiting for the watchdog, so a job that never completes fails
+them in about a minute. In ``first_cycle`` the window reads alone never met the first
 locked cycle, in any of the eight rounds, and the window writes beside them
 reach it (``lock/axi``).
 
@@ -1573,26 +1573,19 @@ not built yet, or a weakness found by a probe or by reasoning.
   saves the next step state in the same way, and the frame registers are saved
   with the counters, so flips there in those cycles should behave alike. The
   ``flip-count`` cases therefore flip only in cycles with no issue or commit.
-- ``test-top-fault`` ``seq_ckpt`` fails. When the oldest checkpoint of
-  lkb_seq has lost its parity (or a bit) by the time lkb_fmgr answers a PE
-  alarm with a rollback, lkb_seq raises one SEQ alarm at the rollback, and
-  then no further alarm, retry or abort follows and the job never completes.
-  The expected outcome is the checkpoint reason in the error log and the job
-  in FAULT. The cause has not been traced. Case for a designer: MODEXP with a
-  random 128-bit modulus and a 64-bit exponent, seed 1, a flip of sum bit 5
-  in layer 2 of PE 1's product tree after 60 checked cycles, and
-  ``ck0_par_reg`` of ``lkb_seq_step`` flipped in the first cycle in which
-  lkb_fmgr is in its flush state. The PE alarm comes at cycle 4225 and the
-  SEQ alarm at cycle 4233, and the test gives up after 20,000 polls.
-- ``test-top-fault`` ``sched_state`` fails. A flip of chain 0's array
-  scheduler (``lkb_mmsched``) from its run state to the unused state code 3
-  during an exponentiation multiplication raises no alarm. The scheduler
-  falls back to idle through its default arm, the multiplication never ends,
-  and the job never completes, because lkb_fmgr has no time limit on an
-  operation outside a flush or a chain drop. Only the bound checker's
-  assertion ``a_head_run`` (simulation only) sees it, so the test turns the
-  checkers off for the faulted job. Expected: an alarm, then OK after a
-  retry or FAULT.
+- ``test-top-fault`` ``seq_ckpt`` passes only through the progress limit of
+  lkb_fmgr. When the oldest checkpoint of lkb_seq has lost its parity (or a
+  bit) by the time lkb_fmgr answers a PE alarm with a rollback, lkb_seq
+  raises one SEQ alarm at the rollback with the checkpoint reason, and then
+  no further alarm, issue, retry or abort follows. The job ends in FAULT
+  with no release only when the progress limit runs out, 8,191 cycles later
+  (10,410 cycles after its start instead of about 2,000). Why the job stops
+  there has not been traced. Case for a designer: MODEXP with a random
+  128-bit modulus and a 64-bit exponent, seed 1, a flip of sum bit 5 in
+  layer 2 of PE 1's product tree after 60 checked cycles, and ``ck0_par_reg``
+  of ``lkb_seq_step`` flipped in the first cycle in which lkb_fmgr is in its
+  flush state. The PE alarm comes at cycle 4225 and the SEQ alarm at cycle
+  4233. Expected: the abort right after the SEQ alarm.
 - ``make gate-top`` fails. From cycle 2,366, at the end of the first
   MONTMUL's fix pass, the reduced netlist has ``err_iter`` and ``err_pass``
   of PE 3 at X, then the array's alarm record, lkb_fmgr, lkb_fadd and

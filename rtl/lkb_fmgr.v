@@ -89,6 +89,9 @@ module lkb_fmgr #(
   // The longest operation, waiting behind another one, ends well inside this limit
   localparam [11:0] DEAD_LIMIT = 12'd4095;
 
+  // Cycles of a job with no issue, end, commit, retry or alarm before it is aborted
+  localparam [12:0] STALL_LIMIT = 13'd8191;
+
   localparam [2:0] ST_RUN = 3'd0;
   localparam [2:0] ST_FLUSH = 3'd1;
   localparam [2:0] ST_RETRY = 3'd2;
@@ -120,6 +123,12 @@ module lkb_fmgr #(
   reg                       drop_end_next;
   reg     [           11:0] drop_wait_reg;
   reg     [           11:0] drop_wait_next;
+
+  // Progress limit of a job
+  reg     [           12:0] stall_reg;
+  reg     [           12:0] stall_next;
+  reg                       stall_abort_reg;
+  reg                       stall_abort_next;
 
   // Per chain failure count and first alarm of the original attempt
   reg     [            3:0] fail_count_reg;
@@ -221,6 +230,8 @@ module lkb_fmgr #(
   wire                      void_now;
   wire                      decide;
   wire                      timeout;
+  wire                      progress;
+  wire                      stall_hit;
   wire    [            1:0] over_limit;
   wire    [            1:0] need_retire;
   wire    [     NUM_PE-1:0] pe_onehot0;
@@ -323,6 +334,10 @@ module lkb_fmgr #(
   assign void_now = zeroize_cmd || job_start || job_end;
   assign timeout = (wait_reg >= FLUSH_LIMIT) && !all_idle;
 
+  // A job that stops making progress outside a flush is flushed and then aborted
+  assign progress = op_issue || op_end || alarm_now || op_commit_reg || op_retry_reg || job_start;
+  assign stall_hit = job_active_reg && (stall_reg == STALL_LIMIT);
+
   // We decide once the datapath is idle and the alarms have stopped, or at the flush limit in
   // any case, so that a stuck alarm cannot hold the decision. Alarms of the deciding cycle then
   // open the next event.
@@ -354,7 +369,8 @@ module lkb_fmgr #(
   assign retire_bits = (need_retire[0] ? pe_onehot0 : {NUM_PE{1'b0}}) |
                        (need_retire[1] ? pe_onehot1 : {NUM_PE{1'b0}});
 
-  assign do_abort = event_verify_reg || timeout || (|over_limit) || ((|need_retire) && !retire_ok);
+  assign do_abort = event_verify_reg || timeout || stall_abort_reg || (|over_limit) ||
+                    ((|need_retire) && !retire_ok);
   assign retry_set = inflight_reg | event_fail_reg;
   assign abort_count_inc = (abort_count_reg == 8'hFF) ? 8'hFF : abort_count_reg + 8'd1;
 
@@ -378,6 +394,8 @@ module lkb_fmgr #(
     drop_chain_next         = drop_chain_reg;
     drop_end_next           = drop_end_reg;
     drop_wait_next          = drop_wait_reg;
+    stall_next              = 13'd0;
+    stall_abort_next        = stall_abort_reg;
     retry_one_next          = 1'b0;
     commit_bits             = 2'b00;
     keep                    = 2'b00;
@@ -426,8 +444,15 @@ module lkb_fmgr #(
       end
     end
 
+    // Progress count
+    if (job_active_reg && !progress && (state_reg == ST_RUN || state_reg == ST_CHAIN) &&
+        (stall_reg != STALL_LIMIT)) begin
+      stall_next = stall_reg + 13'd1;
+    end
+
     // Job boundaries
     if (job_start || job_end || sweep_busy) begin
+      stall_abort_next = 1'b0;
       job_active_next  = job_start && !sweep_busy;
       inflight_next    = 2'b00;
       held_next        = 2'b00;
@@ -458,6 +483,15 @@ module lkb_fmgr #(
           held_next     = 2'b00;
           alone_next    = 2'b00;
           state_next    = ST_FLUSH;
+        end else if (stall_hit) begin
+          dp_flush_next           = 1'b1;
+          wait_next               = 6'd0;
+          held_next               = 2'b00;
+          alone_next              = 2'b00;
+          stall_abort_next        = 1'b1;
+          stage_extra_next        = 1'b1;
+          stage_extra_action_next = `LKB_ACT_ABORT;
+          state_next              = ST_FLUSH;
         end else begin
           if (chain_start) begin
             drop_chain_next       = one_chain;
@@ -518,6 +552,7 @@ module lkb_fmgr #(
           held_next    = 2'b00;
           alone_next   = 2'b00;
           reissue_next = 2'b00;
+          stall_abort_next = 1'b0;
           if (!job_active_reg) begin
             patch_action_next = `LKB_ACT_FLUSH;
             inflight_next     = 2'b00;
@@ -586,6 +621,7 @@ module lkb_fmgr #(
       op_retry_next           = 1'b0;
       retry_one_next          = 1'b0;
       job_active_next         = 1'b0;
+      stall_abort_next        = 1'b0;
       inflight_next           = 2'b00;
       held_next               = 2'b00;
       alone_next              = 2'b00;
@@ -623,6 +659,8 @@ module lkb_fmgr #(
       drop_chain_reg         <= 1'b0;
       drop_end_reg           <= 1'b0;
       drop_wait_reg          <= 12'd0;
+      stall_reg              <= 13'd0;
+      stall_abort_reg        <= 1'b0;
       retry_one_reg          <= 1'b0;
       fail_count_reg         <= 4'd0;
       orig_pe_src_reg        <= 2'b00;
@@ -671,6 +709,8 @@ module lkb_fmgr #(
       drop_chain_reg         <= drop_chain_next;
       drop_end_reg           <= drop_end_next;
       drop_wait_reg          <= drop_wait_next;
+      stall_reg              <= stall_next;
+      stall_abort_reg        <= stall_abort_next;
       retry_one_reg          <= retry_one_next;
       fail_count_reg         <= fail_count_next;
       orig_pe_src_reg        <= orig_pe_src_next;

@@ -193,6 +193,7 @@ module lkb_mmarray #(
   wire [2*`LKB_SLOT_W-1:0] sc_dst_slot;
   wire [1:0] sc_feed_err;
   wire [1:0] sc_ctl_err;
+  wire [1:0] sc_state_err;
 
   generate
     for (h = 0; h < 2; h = h + 1) begin : g_sched
@@ -267,13 +268,16 @@ module lkb_mmarray #(
           .free_in     (sched_free_in[h*9+:9]),
           .dst_slot    (sc_dst_slot[h*`LKB_SLOT_W+:`LKB_SLOT_W]),
           .feed_err    (sc_feed_err[h]),
-          .ctl_err     (sc_ctl_err[h])
+          .ctl_err     (sc_ctl_err[h]),
+          .state_err   (sc_state_err[h])
       );
     end
   endgenerate
 
   wire run_any = |sched_running;
-  wire busy_any = run_any || (|sched_waiting);
+  // A schedule whose state copies disagree may have dropped its operation, so its alarm must not
+  // wait for a running or waiting schedule
+  wire busy_any = run_any || (|sched_waiting) || (|sc_state_err);
 
   // Read ports; the chains use opposite phases of every port, so at most one requests a port
   assign rd_req = {|sc_n_req, |sc_nt_req, sc_b_req[0] || sc_b_req[1], sc_a_req[0] || sc_a_req[1]};

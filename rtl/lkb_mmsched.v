@@ -93,7 +93,8 @@ module lkb_mmsched #(
     output wire [            8:0] free_in,
     output wire [`LKB_SLOT_W-1:0] dst_slot,
     output wire                   feed_err,
-    output wire                   ctl_err
+    output wire                   ctl_err,
+    output wire                   state_err
 );
 
   localparam WW = `LKB_WORD_W;
@@ -610,7 +611,7 @@ module lkb_mmsched #(
   wire end_count_err = emit_end && ((iter_reg != passes_reg) || (~iter_inv_reg != passes_reg));
   wire late_emit_err = emit_mine && res_done_reg;
   assign ctl_err = dup_err || end_count_err || late_emit_err || a_empty_err || feed_empty_err ||
-      fix_empty_err || (run && len_err_reg);
+      fix_empty_err || (run && len_err_reg) || state_err;
   assign feed_err = a_par_err;
 
   // Operation state
@@ -628,6 +629,29 @@ module lkb_mmsched #(
       endcase
     end
   end
+
+  // The state is kept a second time in complement, stepped from its own value. A flip of either
+  // copy, also between legal codes, leaves the two apart until the next flush, so the alarm holds
+  // even after the operation has been dropped.
+  reg [1:0] state_inv_reg;
+  wire [1:0] state_copy = ~state_inv_reg;
+  wire copy_done = (state_copy == ST_RUN) && res_done_reg && quiet && !fix_on_reg;
+  wire copy_go = (accept || (state_copy == ST_WAIT)) && go_ok && !flush;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state_inv_reg <= ~ST_IDLE;
+    end else begin
+      case (state_copy)
+        ST_IDLE: if (accept) state_inv_reg <= copy_go ? ~ST_RUN : ~ST_WAIT;
+        ST_WAIT: if (copy_go) state_inv_reg <= ~ST_RUN;
+        ST_RUN:  if (copy_done) state_inv_reg <= ~ST_IDLE;
+        default: state_inv_reg <= ~ST_IDLE;
+      endcase
+    end
+  end
+
+  assign state_err = (state_reg == 2'd3) || (state_copy == 2'd3) || (state_reg != state_copy);
 
   always @(posedge clk) begin
     if (!rst_n) begin

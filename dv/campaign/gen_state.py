@@ -23,17 +23,18 @@ GROUPS = [
 # State left out of the digest, because a recovered job may differ there and
 # the difference cannot reach a result: the error log and its input stage,
 # the alarm and retry bookkeeping of lkb_fmgr, the abort and ECC counters,
-# cycle counters and the host side of lkb_regs. The datapath units hold words
-# of the operations in flight, which a flush drops and a retry leaves
-# elsewhere (the ring buffer pointers, for example), so their state is left
-# out as well, except for what outlives an operation: the phase bits, the
-# retirement state, the slot tags and the context residues. The monitor makes
-# up for it by converging only at a commit after which every operation that
-# was in flight at the flip has committed.
+# cycle counters (the progress count of lkb_fmgr among them) and the host side
+# of lkb_regs. The datapath units hold words of the operations in flight,
+# which a flush drops and a retry leaves elsewhere (the ring buffer pointers,
+# for example), so their state is left out as well, except for what outlives
+# an operation: the phase bits, the retirement state, the slot tags and the
+# context residues. The monitor makes up for it by converging only at a
+# commit after which every operation that was in flight at the flip has
+# committed.
 EXCLUDE = [
     r"^u_fmgr\.u_elog\.",
     r"^u_fmgr\.g_log_in\[",
-    r"^u_fmgr\.(event_|patch_|orig_|fail_count_reg|stage_|log_|wait_reg)",
+    r"^u_fmgr\.(event_|patch_|orig_|fail_count_reg|stage_|log_|wait_reg|stall_reg)",
     r"^u_seq\.(mc0_reg|mc1_reg|cyc_reg)$",
     r"^u_opmem\..*(corr|uncorr|ecc_count)",
     r"^u_regs\.",

@@ -2209,38 +2209,43 @@ class lkb_checker_fault_tests extends lkb_chain_fault_tests;
     env.expect_reg(`LKB_REG_RETIRED, 32'hFFFF_FFFF, mask, "RETIRED after the jobs on one PE");
   endtask
 
-  // The scheduler of chain 0 flipped from its run state to the unused state code 3 during an
-  // exponentiation multiplication. It must not go unseen: an alarm is logged, and the job ends OK
-  // after a retry or in FAULT, never with a wrong result.
+  // The scheduler of chain 0 flipped from its run state during an exponentiation multiplication,
+  // by bit 0 to the unused state code 3 and by bit 1 to idle. Neither may go unseen: an alarm is
+  // logged, and the job ends OK after a retry or in FAULT, never with a wrong result.
   task test_sched_state();
     lkb_key modulus = modulus_key(128, 64);
-    lkb_job faulted;
-    bit [63:0] entries[$];
-    bit [7:0] allowed[$] = '{`LKB_STAT_FAULT};
     int at_issue;
-    bit done;
     env.start();
     env.probe_percent = 20;
     env.load_key(modulus, 0);
     run_clean(exp_job(modulus, 0));
     at_issue = nth_mm_after(last_table_write() + 1, 5);
     if (!found(at_issue, "exponentiation multiplication")) return;
-    arm_flip(target(FI_SCHED_STATE, 0, 0), at_issue, 6);
-    faulted = exp_job(modulus, 1);
-    // The bound checker of the scheduler asserts a legal state, so the checkers are off for the
-    // faulted job
-    $assertoff(0, lkb_tb_top.dut);
-    prepare(faulted);
-    env.submit_ok(faulted);
-    finish_within(faulted, allowed, "scheduler state", 20000, done);
-    $asserton(0, lkb_tb_top.dut);
-    if (!done) return;
-    expect_fired("scheduler state");
-    disarm();
-    read_log(entries);
-    lkb_report::check(entries.size() != 0, "scheduler state flip raised no alarm");
-    show_log("scheduler state");
-    env.run_one(exp_job(modulus, 2));
+    for (int flip = 0; flip < 2; flip++) begin
+      string what = flip == 0 ? "scheduler state to code 3" : "scheduler state to idle";
+      lkb_job faulted;
+      bit [63:0] entries[$];
+      bit [7:0] allowed[$] = '{`LKB_STAT_FAULT};
+      bit done;
+      bit alarmed = 0;
+      arm_flip(target(FI_SCHED_STATE, 0, flip), at_issue, 6);
+      faulted = exp_job(modulus, 1 + flip);
+      // The bound checker of the scheduler asserts a legal state, so the checkers are off for the
+      // faulted job
+      $assertoff(0, lkb_tb_top.dut);
+      prepare(faulted);
+      env.submit_ok(faulted);
+      finish_within(faulted, allowed, what, 20000, done);
+      $asserton(0, lkb_tb_top.dut);
+      if (!done) return;
+      expect_fired(what);
+      disarm();
+      read_log(entries);
+      foreach (entries[i]) if (entries[i][`LKB_ELOG_SRC] == `LKB_ASRC_ARR_CTL) alarmed = 1;
+      lkb_report::check(alarmed, {what, ": the flip raised no ARR_CTL alarm"});
+      show_log(what);
+    end
+    env.run_one(exp_job(modulus, 3));
   endtask
 
   task run(string name);

@@ -95,7 +95,6 @@ $(BUILD)/top-full/Vlkb_tb_top: $(TOP_PE_LIB) $(TOP_TB_DEPS)
 # target. Every other failure does.
 TOP_KNOWN_TARGET_MISS :=
 TOP_KNOWN_FAIL :=
-TOP_KNOWN_FAIL += seq_ckpt sched_state
 
 # $(1) build, $(2) test, $(3) make target, $(4) watchdog, $(5) extra plusargs,
 # $(6) keep going. The verdict (pass, known or fail) goes next to the log. A

@@ -40,11 +40,13 @@ module lkb_fmgr_chk #(
     input wire              cancel,
     input wire              locked,
     input wire [       7:0] abort_count,
-    input wire [       4:0] elog_count
+    input wire [       4:0] elog_count,
+    input wire [      12:0] stall_count
 );
 
   localparam int RetireLimit = (NUM_PE - 1 < 4) ? NUM_PE - 1 : 4;
   localparam int FlushLimit = 40;
+  localparam int StallLimit = 8191;
 
   // Alarms of each chain since its last issue
   logic [1:0] alarm_chain;
@@ -169,6 +171,10 @@ module lkb_fmgr_chk #(
   a_elog_count :
   assert property (@(posedge clk) disable iff (!rst_n) elog_count <= 5'd16);
 
+  // Progress limit: a run without a fault keeps a margin of four
+  a_progress_margin :
+  assert property (@(posedge clk) disable iff (!rst_n) stall_count <= 13'(StallLimit / 4));
+
 endmodule
 
 bind lkb_fmgr lkb_fmgr_chk #(
@@ -209,5 +215,6 @@ bind lkb_fmgr lkb_fmgr_chk #(
     .cancel           (cancel),
     .locked           (locked),
     .abort_count      (abort_count),
-    .elog_count       (elog_count)
+    .elog_count       (elog_count),
+    .stall_count      (stall_reg)
 );

@@ -45,4 +45,7 @@ interface lkb_fmgr_if #(
 
   // Set while a test drives the datapath past the flush limit on purpose
   logic                    flush_check_off;
+
+  // Set while a test lets a job stall up to the progress limit on purpose
+  logic                    progress_check_off;
 endinterface

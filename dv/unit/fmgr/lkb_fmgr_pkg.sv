@@ -46,6 +46,7 @@ package lkb_fmgr_pkg;
   localparam int LogDepth = 16;
   localparam int MaxFailures = 3;
   localparam int FlushLimit = 40;
+  localparam int StallLimit = 8191;
 
   function automatic alarm_t mk(bit [3:0] src, bit chain, bit [4:0] pe = 0, bit [7:0] word = 0,
                                 bit [7:0] iter = 0, bit [15:0] detail = 0);
@@ -308,6 +309,7 @@ package lkb_fmgr_pkg;
       vif = bus;
       vif.rst_n = 0;
       vif.flush_check_off = 0;
+      vif.progress_check_off = 0;
       model = new(NUM_PE);
       min_drain = 0;
       max_drain = 20;
@@ -626,6 +628,7 @@ package lkb_fmgr_pkg;
       test_first_alarm();
       test_alarm_stream();
       test_flush_timeout();
+      test_progress_limit();
       test_two_chains();
       test_chain_flush();
       test_chain_sources();
@@ -1089,6 +1092,54 @@ package lkb_fmgr_pkg;
       env.vif.flush_check_off = 0;
       env.min_drain = 0;
       env.max_drain = 20;
+    endtask
+
+    // An operation that never ends and raises no alarm: the job is flushed at the progress limit
+    // and aborted, and the log holds one ABORT entry with no source
+    task automatic test_progress_limit();
+      int issue_at;
+      int flush_at;
+      int abort_at;
+      bit [63:0] entry;
+      env.reset();
+      env.vif.progress_check_off = 1;
+      env.job_start(16'h1515);
+      issue_at = env.cycle;
+      env.issue(0);
+      env.tick(StallLimit + 80);
+      flush_at = -1;
+      abort_at = -1;
+      foreach (env.seen[i]) begin
+        if (env.seen[i].kind == EV_FLUSH && flush_at < 0) flush_at = env.seen[i].cycle;
+        if (env.seen[i].kind == EV_ABORT) abort_at = env.seen[i].cycle;
+      end
+      env.check(flush_at >= issue_at + StallLimit && flush_at <= issue_at + StallLimit + 4,
+                $sformatf("progress limit: flush at %0d, issue at %0d", flush_at, issue_at));
+      env.check(abort_at > flush_at && abort_at <= flush_at + FlushLimit + 2, $sformatf(
+                "progress limit: abort at %0d, flush at %0d", abort_at, flush_at));
+      env.check(env.vif.abort_count == 8'd1, $sformatf(
+                "progress limit: abort_count %0d expected 1", env.vif.abort_count));
+      env.check(env.vif.elog_count == 5'd1, $sformatf(
+                "progress limit: elog_count %0d expected 1", env.vif.elog_count));
+      env.vif.elog_sel = 0;
+      env.tick();
+      entry = env.vif.elog_data;
+      env.check(entry[`LKB_ELOG_ACT] == `LKB_ACT_ABORT && entry[`LKB_ELOG_SRC] == `LKB_ASRC_NONE &&
+                entry[`LKB_ELOG_TAG] == 16'h1515, $sformatf(
+                "progress limit: log entry %h, ABORT with no source expected", entry));
+
+      // Progress in time keeps the job going
+      env.vif.progress_check_off = 0;
+      env.reset();
+      env.job_start(16'h1616);
+      for (int k = 0; k < 3; k++) begin
+        env.issue(0);
+        env.tick(StallLimit / 4 - 40);
+        env.end_op(0);
+      end
+      env.settle("progress limit, slow operations");
+      env.check_state("progress limit, slow operations");
+      env.job_end();
     endtask
 
     task automatic test_seq_alarm();

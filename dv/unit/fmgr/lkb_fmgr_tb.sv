@@ -74,6 +74,11 @@ module lkb_fmgr_tb;
     else $asserton(0, u_dut.u_fmgr_chk.a_flush_time);
   end
 
+  always @(vif.progress_check_off) begin
+    if (vif.progress_check_off) $assertoff(0, u_dut.u_fmgr_chk.a_progress_margin);
+    else $asserton(0, u_dut.u_fmgr_chk.a_progress_margin);
+  end
+
   initial begin
     fmgr_test #(NUM_PE) test;
     test = new(vif, SEED);
