@@ -1742,16 +1742,8 @@ not built yet, or a weakness found by a probe or by reasoning.
   lkb_resid, and from cycle 2,372 ``s_axi_awready`` and ``s_axi_arready``,
   so no job completes (Gate-level check). The X comes from ``n_acc_reg`` of
   lkb_mmpe_res, which has no reset and whose load shares an adder with its
-  accumulate in the netlist. A synchronous reset of that register has not
-  been added or tried, and ``gate-pe`` was not run again on this RTL.
-- In lkb_seq_desc, the function ``resolve`` reads module signals
-  (``hb_mod``, ``io_base``, ``key_base``, ``acc_own`` and others) that are not
-  among its arguments, and its results are continuous assignments. An
-  event-driven simulator that follows the Verilog standard, such as Icarus,
-  does not evaluate them again when only those signals change, so the operand
-  descriptor keeps a stale or X value there, while Verilator and synthesis
-  see the new one. Found when the RTL was simulated from X in Icarus (see
-  Gate-level check). The netlist is not affected.
+  accumulate in the netlist. That register now has a synchronous reset, and
+  ``make gate-top`` and ``make gate-pe`` have not been run again since.
 
 Formal
 ------

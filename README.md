@@ -74,6 +74,10 @@ These work and are tested at the top level:
   two multiplications in flight (PE, ring buffer, feed and forwarded operand
   words, fix bus, result word, tag and ECC alarms) retries that one alone
   while the other commits.
+- A complemented copy of each array scheduler's operation state, and a
+  progress limit in lkb_fmgr that aborts a job with FAULT when nothing is
+  issued, ended, committed or alarmed for 8,191 cycles, so a control fault
+  that stops a job ends it instead of hanging it.
 - Registered copies of the retirement mask at the array and at the
   registers, each checked against a complemented twin.
 - AXI4-Lite registers with job and completion queues and the interrupt, and
@@ -106,19 +110,20 @@ the last column. The limits are the specification's, and
 | Retry cost in the recovery campaign, worst run | 210 cycles (earlier RTL), 128 cycles in the stopped run | 227 | `make campaign-recovery` | RTL before the held write, current RTL |
 | Stuck-at detection coverage, one PE (random sample of 57,294 of 308,458 collapsed faults, the whole-list run did not finish) | 99.95% (7 misses) | 99% | `make detect-pe` | current PE before the reset of `n_acc_reg` |
 | Stuck-at detection coverage, lkb_fadd with its downstream checks (random sample of 4,095 of 134,132 collapsed faults, 52 of them corrupt a result) | 96.15% (2 misses in the held write data) | 99% | `make detect-fadd` | current RTL |
-| Line coverage at the reduced size, all modules together (four modules are under 90%) | 95.7% (1,352 of 1,413 lines) | 90% | `make coverage-ci` | RTL before the held write |
-| Coverage points on blocks and branch arms at the reduced size | 97.2% (665 of 684) | 90% | `make coverage-ci` | RTL before the held write |
+| Line coverage at the reduced size, all modules together (four modules are under 90%) | 95.9% (1,368 of 1,426 lines) | 90% | `make coverage-ci` | RTL before the reset additions |
+| Coverage points on blocks and branch arms at the reduced size | 97.4% (676 of 694) | 90% | `make coverage-ci` | RTL before the reset additions |
 | Mutant rows of 30 that are killed | 29, and one waived | every row killed or waived, at most two waived | `make mutants` | current RTL |
-| Release-gating properties of lkb_seq proved without a depth bound | 6 of 6 | all | `make formal` | current RTL |
-| Checker soundness lemmas proved | 19 of 21 (two not finished) | all | `make formal` | current RTL |
+| Release-gating properties of lkb_seq proved without a depth bound | 6 of 6 | all | `make formal` | RTL before the reset additions |
+| Checker mutants that silence one alarm source each, killed by a test | 36 of 36 | all | `make mutants-checkers` | RTL before the reset additions |
+| Tasks of `make formal` decided (proofs unbounded, covers reached) | 48 of 48 | all | `make formal` | RTL before the reset additions |
 | One PE alone, worst slack at 480 MHz, slow corner, before placement | +172.6 ps | 0 | `make synth-pe` | PE before the fix input check |
 | lkb_fadd alone, worst slack at 480 MHz | +288.5 ps | 0 | `make synth-fadd` | current RTL |
 | Reduced top level (4 PEs), worst slack at 480 MHz | +215.9 ps | 0 | `make synth-reduced` | RTL before the PE-local checks |
 | Whole design, worst slack at 480 MHz | +88.7 ps | 0 | `make synth` | RTL before the held write |
 | Whole design, cells | 2,189,729 | | `make synth` | RTL before the held write |
-| Layout of one PE: routed, no DRC violation, no negative setup or hold slack | not finished, no routed result | routed, clean | `make pnr` | PE before its local checks |
+| Layout of one PE: routed, no DRC violation, no negative setup or hold slack | not routed; after global routing, setup -8.1 ps at WC on one input path (478 MHz) and hold +14.6 ps at BC; detailed routing stopped after its first iteration with 9,541 violations | routed, clean | `make pnr` | current PE before the reset of `n_acc_reg` |
 | Netlist of one PE from X against the RTL, four datapath tests | same outputs on every compared cycle | same | `make gate-pe` | RTL before the PE-local checks |
-| Netlist of the reduced top level from X: known control outputs after reset, one top-level job | fails, READY outputs go X | passes | `make gate-top` | RTL before the PE-local checks |
+| Netlist of the reduced top level from X: known control outputs after reset, one top-level job | fails at cycle 2,366, where `n_acc_reg` of the PE goes X | passes | `make gate-top` | RTL with the reset additions, before the reset of `n_acc_reg` |
 | Cold CI run from a clean clone, eight cores | 33 minutes | 30 minutes (aim) | `make ci` | current RTL |
 
 The RTL before the held write of lkb_fadd also lacks the PE-local checks, the
@@ -126,7 +131,10 @@ retirement rule, the mask copies and the chain bit of forwarded words, and
 the held write adds one cycle to every operation. The RTL before the PE-local
 checks lacks the fix input check of every PE as well. The PE before the fix
 input check has its other local checks but not the chain bit of forwarded
-words or the check of its fix input register.
+words or the check of its fix input register. The reset additions are the
+synchronous resets given to datapath registers for the gate-level check
+(`doc/design.rst`, "Reset and sweep"), which change no cycle after reset; the
+RTL before them also lacks the scheduler state copy and the progress limit.
 
 ## Open issues
 
@@ -134,15 +142,22 @@ The known issues of `doc/verification.rst` list every test that fails,
 every missed target and every weakness found by reasoning. The main open
 items are these:
 
-- `make gate-top` fails, and `make pnr` has not produced a routed PE. The
-  top level (about 2.2 million cells) is too large to lay out on these
-  machines, so only the PE is laid out, as a block.
-- Two checker lemmas and the reachability of a failed verification are
-  undecided, so `make formal` fails. `make formal-ci` and
-  `make coverage-ci` are not yet part of `make ci`.
-- The recovery campaign, the whole fault lists of `make detect` and
-  `make synth` have not been run on the current RTL.
-- Three rows of `doc/design_review.rst` have no test.
+- The recovery campaign and the whole fault lists of `make detect` have not
+  finished on the current RTL. The sample of lkb_fadd's faults that did run
+  has two misses in the held write data, below the 99% target.
+- `make pnr` has not produced a routed PE. After global routing the PE
+  misses 480 MHz by 8.1 ps on one input path. The top level (about 2.2
+  million cells) is too large to lay out on these machines, so only the PE
+  is laid out, as a block.
+- `make gate-top` has not been run since the reset of the PE register that
+  made it fail, and `make synth` has not been run on the current RTL.
+- A cold `make ci` is estimated at 23 to 28 minutes on eight cores, over the
+  fifteen aimed at.
+- A flip of lkb_seq's step state or checkpoint in the cycle of an issue or
+  commit ends the job in FAULT or VERIFY (nothing is released) instead of
+  recovering, and one such case ends only at the progress limit.
+- Three rows of `doc/design_review.rst` have no test, and coverage holes
+  marked "missing test" have none yet.
 
 ## Layout
 
