@@ -275,89 +275,43 @@ Reduced top level (``make synth-reduced``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (4)               247,296    +202.1            0  ``mask_reg`` of the array into
-                                                           ``prod_par_reg`` of PE 1
-lkb_mmarray, own            30,255    +786.7            0  ``again_sel_reg`` of lkb_seq to
-                                                           ``res_words_reg`` of schedule 0
-lkb_resid                   58,511    +358.3            0  ``opc_reg`` of lkb_fadd to the
-                                                           vector residue prediction
-lkb_fadd (two copies)       25,165    +426.6            0  ``state_reg`` to the output parity
-                                                           of the checking copy
-lkb_seq                     16,852    +232.0            0  held loop count to ``ck0_par_reg``
-lkb_opmem                   14,716    +442.2            0  ``mask_reg`` of the array to
-                                                           ``code_reg`` of a bank
-lkb_regs                    13,206    +328.7            0  ``mask_reg`` of the array to the
-                                                           read credit of the AXI4 window
-lkb_fmgr                    13,020    +663.1            0  ``state_reg`` of lkb_seq to
-                                                           ``fail_count_reg``
-lkb_mask_copy (2)               46   +1804.0            0  copy to ``error`` of the array's
-                                                           copy
-Top-level ports                 53   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                      419,120    +202.1            0
-=====================  ===========  ========  ===========  =====================================
-
-All 27,066 endpoints meet timing, and all 75 rows of the netlist check pass,
-among them the two mask copies with their twins and alarms. The run is of the
-RTL with the retirement mask copies. Both retirement modes give the plain
-run's worst slack. The SRAM macros have room: 1,096.5 ps on the worst path out
-of a macro and 1,825.5 ps on the worst path into one. The machine was heavily
-loaded, and synthesis took 51 minutes (16 minutes of CPU time).
-
-No path from lkb_fmgr's mask leaves lkb_fmgr except the wires to the two
-copies. Each copy takes 23 cells, and nothing but a wire and the twin's
-inverter lies between the mask register and a copy. Against the run before the copies, the paths into lkb_regs gained
-92.3 ps and those into lkb_opmem 92.1 ps. Their worst paths now start at the
-array's own ``mask_reg``. It feeds the compare with the array's copy that
-holds ``ready`` low after a change, and from ``ready`` the path runs through
-the issue decision of lkb_seq, the array's read request and the bank
-arbitration of lkb_opmem into a bank's code register and, through the host
-grant, into the read credit of the AXI4 window. That chain crosses the chip
-twice whatever starts it, and it stays until ``ready`` itself is registered in
-lkb_mmarray.
-
-The run before it, on the RTL without the copies (415,907 cells), gave
-+210.6 ps at the array's ``mask_reg`` into PE 0, +236.4 ps into the AXI4
-window and +350.1 ps into a bank's code register.
-
-The PE path's slack has moved between runs although the PE's RTL was the
-same: earlier runs of nearly the same RTL gave between -66.1 ps and +153.0 ps
-on the ring head path into PE 0, because Yosys's generated names change and
-the PE then maps differently (61,086 against 61,330 cells).
-
-Full design (``make synth``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-=====================  ===========  ========  ===========  =====================================
-Unit                   Cells        Slack ps  Failing      Worst path
-                                              endpoints
-=====================  ===========  ========  ===========  =====================================
-lkb_mmpe (32)            1,960,992    +145.4            0  fix-bus register of the array into
+lkb_mmpe (32)            1,988,288    +146.7            0  fix-bus register of the array into
                                                            ``prod_par_reg`` of PE 0
-lkb_mmarray, own            86,327    +679.3            0  retirement mask to ``len_a_reg`` of
-                                                           schedule 1
-lkb_resid                   59,484    +465.3            0  ``opc_reg`` of lkb_fadd to the
+lkb_mmarray, own            89,010    +206.1            0  word count of schedule 1 into the
+                                                           second alarm record
+lkb_resid                   60,070    +400.6            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_fadd (two copies)       24,821    +305.1            0  ``state_reg`` to the output parity
+lkb_fadd (two copies)       25,488    +356.6            0  ``state_reg`` to the output parity
                                                            of the checking copy
-lkb_seq                     16,764    +279.1            0  ``state_reg`` to the SECDED job
-                                                           word
-lkb_opmem                   14,207    +276.6            0  retirement mask to ``code_reg`` of
-                                                           a bank
-lkb_fmgr                    14,068    +585.2            0  retirement mask to ``event_pe_reg``
-lkb_regs                    13,066     +88.7            0  retirement mask to the AXI4 window
+lkb_seq                     16,769    +257.5            0  a held loop count to
+                                                           ``desc_bad_reg``
+lkb_opmem                   14,209    +383.8            0  the array's mask register to
+                                                           ``code_reg`` of a bank
+lkb_regs                    13,036    +248.6            0  the array's mask register to the
+                                                           read credit of the AXI4 window
+lkb_fmgr                    12,824    +638.5            0  the array's mask register to the
+                                                           retired mask of lkb_fmgr
+lkb_mask_copy (2)              350   +1739.3            0  mask copy to its own compare
 Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                    2,189,729     +88.7            0
+Total                    2,220,097    +146.7            0
 =====================  ===========  ========  ===========  =====================================
 
-All 85,282 endpoints meet 480 MHz at the slow corner, and all 70 rows of the
-netlist check pass. The run is of the merged RTL: the registered ring head,
-the lockstep lkb_fadd, the retry of one chain for the ring buffer, feed, fix
-bus, result word, tag and ECC alarms, and the lkb_seq flight records. The
-worst path now starts at the retirement mask in lkb_fmgr and reaches the read
-credit of the AXI4 window, and the worst PE path (+145.4 ps) runs from the
-array's fix-bus register into PE 0. Both retirement modes give the plain
-run's worst slack. The SRAM macros have room: 1,080.0 ps on the worst path
-out of a macro and 1,825.5 ps on the worst path into one.
+All 86,655 endpoints meet 480 MHz at the slow corner before placement, and
+every row of the netlist check passes. This run is of the RTL with the
+retirement mask copies, the held write of lkb_fadd and the PE-local checks,
+before the synchronous resets added for the gate-level check, the state copy
+of the schedulers and the progress limit of lkb_fmgr. It took 2 hours 44
+minutes of wall time on a heavily loaded machine (35 minutes of CPU time) and
+7.2 GB of memory. The mask copies took the paths from the mask off the top of
+the list: the worst path outside the PEs now runs inside the array, from a
+schedule's word count into its second alarm record (+206.1 ps), and the paths
+into the AXI4 window gained 159.9 ps against the run below. Both retirement
+modes give the plain run's worst slack. The SRAM macros have room: 1,125.3 ps
+on the worst path out of a macro and 1,825.5 ps on the worst path into one.
+
+The run before it, on the merged RTL before the mask copies, gave +88.7 ps
+from the retirement mask in lkb_fmgr to the read credit of the AXI4 window,
+with +145.4 ps on the worst PE path (2,189,729 cells, 85,282 endpoints).
 
 The run before it, on the RTL with the registered ring head but before the
 lockstep lkb_fadd, gave +101.4 ps at the retirement mask of slot 31 into
@@ -473,16 +427,17 @@ result.
 Known issues
 ------------
 
-#. **Little margin into the AXI4 window and PE 0.** ``make synth`` meets
-   480 MHz with 88.7 ps to spare before placement, about 4% of the cycle, on
-   the path from the retirement mask to the read credit of the AXI4 window.
-   The worst PE path has +145.4 ps. Placement adds wire delay to both, and
-   the PE's own slack has moved by about 200 ps between runs of nearly the
-   same RTL. That run was before the mask copies, and ``make synth`` has not
-   been run with them. In ``make synth-reduced`` the copies gained about
-   92 ps on the paths into lkb_regs and lkb_opmem, and the path from the
-   array's ``ready`` through lkb_seq to the AXI4 window remains (Reduced top
-   level, above).
+#. **Margin outside the PE.** ``make synth`` meets 480 MHz with 146.7 ps to
+   spare before placement, on the fix-bus path into PE 0, and every path
+   outside the PEs has at least 206.1 ps (the array's second alarm record),
+   248.6 ps into the AXI4 window and 257.5 ps in lkb_seq. The PE layout
+   shows what wires, the clock tree and hold repair cost: the PE had
+   +259.1 ps at its floorplan and -8.1 ps after global routing, about 267 ps
+   between the two (on different paths). Those three groups have less margin
+   than that, so the aim of giving every path outside the PE at least what
+   the layout costs is not met, and the top level is not laid out to show
+   what its own wires cost. The run is also of the RTL before the reset
+   additions, the scheduler state copy and the progress limit.
 #. The PE is about 61,600 cells, so the 32 PEs of the full design are about
    2 million cells. The checker of the product tree (28,024 cells) is now
    larger than the tree it checks.

@@ -119,8 +119,8 @@ the last column. The limits are the specification's, and
 | One PE alone, worst slack at 480 MHz, slow corner, before placement | +172.6 ps | 0 | `make synth-pe` | PE before the fix input check |
 | lkb_fadd alone, worst slack at 480 MHz | +288.5 ps | 0 | `make synth-fadd` | current RTL |
 | Reduced top level (4 PEs), worst slack at 480 MHz | +215.9 ps | 0 | `make synth-reduced` | RTL before the PE-local checks |
-| Whole design, worst slack at 480 MHz | +88.7 ps | 0 | `make synth` | RTL before the held write |
-| Whole design, cells | 2,189,729 | | `make synth` | RTL before the held write |
+| Whole design, worst slack at 480 MHz, before placement | +146.7 ps | 0 | `make synth` | RTL before the reset additions |
+| Whole design, cells | 2,220,097 | | `make synth` | RTL before the reset additions |
 | Layout of one PE: routed, no DRC violation, no negative setup or hold slack | not routed; after global routing, setup -8.1 ps at WC on one input path (478 MHz) and hold +14.6 ps at BC; detailed routing stopped after its first iteration with 9,541 violations | routed, clean | `make pnr` | current PE before the reset of `n_acc_reg` |
 | Netlist of one PE from X against the RTL, four datapath tests | same outputs on every compared cycle | same | `make gate-pe` | RTL before the PE-local checks |
 | Netlist of the reduced top level from X: known control outputs after reset, one top-level job | fails at cycle 2,366, where `n_acc_reg` of the PE goes X | passes | `make gate-top` | RTL with the reset additions, before the reset of `n_acc_reg` |
@@ -150,7 +150,9 @@ items are these:
   million cells) is too large to lay out on these machines, so only the PE
   is laid out, as a block.
 - `make gate-top` has not been run since the reset of the PE register that
-  made it fail, and `make synth` has not been run on the current RTL.
+  made it fail. `make synth` ran on the RTL before the reset additions, and
+  three groups of paths outside the PE have less margin before placement
+  than the PE's layout lost to wires and the clock tree.
 - A cold `make ci` is estimated at 23 to 28 minutes on eight cores, over the
   fifteen aimed at.
 - A flip of lkb_seq's step state or checkpoint in the cycle of an issue or
