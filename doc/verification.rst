@@ -882,17 +882,12 @@ imports it) are replaced by ``dv/cov/lkb_cov_exit.cpp``, which writes the
 database first. The top-level testbench exits that way only on a failure, so
 a failing run adds nothing to the merge.
 
-The figures below come from one run of ``make coverage-ci`` on the current
-RTL (JOBS=2), in which every unit test and 75 of the 77 top-level runs
-passed. The two that failed, ``seq_ckpt`` and ``sched_state``, were new tests
-that hung at the time, and they add nothing to the merge. Both have passed
-since lkb_fmgr got its progress limit and lkb_mmsched its state copy, and
-``make coverage-ci`` has not been run again since. After
-that run ``first_cycle`` was changed (its lock rounds start their window
-reads one cycle later in each round and add window writes) and run again
-alone on a coverage model rebuilt from the same RTL, and its new database
-replaced the one of the first run. ``make coverage`` at full size was not
-run (see Run time).
+The figures below come from the run of ``make coverage-ci`` inside a whole
+``make ci`` on the current RTL, with every unit test and every top-level run
+passing (``seq_ckpt`` and ``sched_state`` included, since lkb_fmgr got its
+progress limit and lkb_mmsched its state copy). The reasons of
+``dv/cov/lines.tsv`` were checked against that run. ``make coverage`` at
+full size was not run (see Run time).
 
 Line coverage
 ~~~~~~~~~~~~~
@@ -907,22 +902,19 @@ at one place, counts a source line as hit when a point that holds it ran,
 and lists every point that never ran with its reason from
 ``dv/cov/lines.tsv``.
 
-Over every module with lines, 1368 of 1426 lines (95.9%) and 676 of
-694 points were hit. Four modules stay under the aim of 90%. lkb_mmcsa,
+Over every module with lines, 1,406 of 1,458 lines (96.4%) and 693 of 709
+points were hit. Three modules stay under the aim of 90%: lkb_mmcsa,
 lkb_secded_enc and lkb_secded_dec lose only constant functions, which run at
-elaboration and never in simulation. lkb_seq has 71 of its 80 lines (88.8%):
-the three arms it misses are the rollback with a failed verification held,
-which cannot happen (below), the rollback with a lost checkpoint, which the
-new test ``seq_ckpt`` reaches but fails in (a known issue), and the microcode
-copy compare, which only a fault inside one copy of the microcode table can
-reach. Every module that came with the latest merges (lkb_mmalarm,
-lkb_mmring, lkb_mmstream, lkb_fadd_flags, lkb_fadd_pend and lkb_mask_copy)
-is at 100%, and the clash arm of lkb_fadd_out, a hole before, is now hit.
+elaboration and never in simulation. lkb_seq has 77 of its 80 lines (96.2%).
+The arm it misses is the rollback with a failed verification held, which
+cannot happen (below). Its microcode copy compare is now reached by the
+``flip-ucode`` cases of ``test-seq``, and the rollback with a lost checkpoint
+by ``seq_ckpt``.
 
 ====================  =========  =====  =======  ==========  ======
 Module                Lines hit  Lines  Percent  Points hit  Points
 ====================  =========  =====  =======  ==========  ======
-lkb_axi_window.v      23         23     100.0%   6           6
+lkb_axi_window.v      19         19     100.0%   7           7
 lkb_axil_slave.v      7          7      100.0%   3           3
 lkb_bank.v            9          9      100.0%   2           2
 lkb_elog.v            31         31     100.0%   11          11
@@ -936,8 +928,8 @@ lkb_fadd_ninv.v       11         11     100.0%   3           3
 lkb_fadd_out.v        46         46     100.0%   11          11
 lkb_fadd_pend.v       11         11     100.0%   6           6
 lkb_fadd_read.v       6          6      100.0%   2           2
-lkb_fifo.v            7          7      100.0%   4           4
-lkb_fmgr.v            86         86     100.0%   19          19
+lkb_fifo.v            9          9      100.0%   6           6
+lkb_fmgr.v            105        105    100.0%   22          22
 lkb_mask_copy.v       1          1      100.0%   1           1
 lkb_mmalarm.v         34         34     100.0%   13          13
 lkb_mmarray.v         15         15     100.0%   11          11
@@ -947,9 +939,9 @@ lkb_mmpe.v            46         46     100.0%   21          21
 lkb_mmpe_acc.v        14         14     100.0%   6           6
 lkb_mmpe_ctl.v        10         10     100.0%   2           2
 lkb_mmpe_ctl_dup.v    10         10     100.0%   6           6
-lkb_mmpe_res.v        44         44     100.0%   14          14
-lkb_mmring.v          4          4      100.0%   4           4
-lkb_mmsched.v         48         49     98.0%    24          25
+lkb_mmpe_res.v        43         43     100.0%   16          16
+lkb_mmring.v          5          5      100.0%   5           5
+lkb_mmsched.v         54         55     98.2%    29          30
 lkb_mmstream.v        12         12     100.0%   3           3
 lkb_opmem.v           75         75     100.0%   27          27
 lkb_regs.v            67         67     100.0%   45          45
@@ -959,11 +951,11 @@ lkb_res_secded_enc.v  7          7      100.0%   4           4
 lkb_res_stream.v      8          8      100.0%   6           6
 lkb_res_tags.v        31         31     100.0%   13          13
 lkb_res_vec.v         47         47     100.0%   20          20
-lkb_resid.v           52         52     100.0%   23          23
+lkb_resid.v           55         55     100.0%   24          24
 lkb_secded_dec.v      0          7      0.0%     0           2
 lkb_secded_enc.v      0          15     0.0%     0           4
-lkb_seq.v             71         80     88.8%    32          35
-lkb_seq_desc.v        71         72     98.6%    58          59
+lkb_seq.v             77         80     96.2%    34          35
+lkb_seq_desc.v        77         78     98.7%    58          59
 lkb_seq_exp.v         1          1      100.0%   1           1
 lkb_seq_hold.v        1          1      100.0%   1           1
 lkb_seq_len.v         8          8      100.0%   7           7
@@ -1009,11 +1001,6 @@ The uncovered points and their reasons:
   the compare, which raises VERIFY in the same cycle, and lkb_fmgr aborts
   every event that holds a VERIFY, so no rollback follows it. The arm guards
   against a rollback asked for in error.
-- ``lkb_seq.v:628`` (elsif, lines 628-630): Unreachable in RTL simulation:
-  both microcode copies are the same combinational table, so their words
-  differ only when the two program counters differ, and then the count check
-  above this arm fires first. Only a fault inside one copy of the table
-  reaches it, and no test forces one.
 - ``lkb_seq_desc.v:130`` (case, line 130): Unreachable by design: slot ids
   stop at 62 (the K1 slot of q), and no operand code resolves to 63.
 - ``lkb_seq_twin.v:140`` (case, line 140): Empty default arm: it holds no

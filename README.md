@@ -110,8 +110,8 @@ the last column. The limits are the specification's, and
 | Retry cost in the recovery campaign, worst run | 210 cycles (earlier RTL), 128 cycles in the stopped run | 227 | `make campaign-recovery` | RTL before the held write, current RTL |
 | Stuck-at detection coverage, one PE (random sample of 57,294 of 308,458 collapsed faults, the whole-list run did not finish) | 99.95% (7 misses) | 99% | `make detect-pe` | current PE before the reset of `n_acc_reg` |
 | Stuck-at detection coverage, lkb_fadd with its downstream checks (random sample of 4,095 of 134,132 collapsed faults, 52 of them corrupt a result) | 96.15% (2 misses in the held write data) | 99% | `make detect-fadd` | current RTL |
-| Line coverage at the reduced size, all modules together (four modules are under 90%) | 95.9% (1,368 of 1,426 lines) | 90% | `make coverage-ci` | RTL before the reset additions |
-| Coverage points on blocks and branch arms at the reduced size | 97.4% (676 of 694) | 90% | `make coverage-ci` | RTL before the reset additions |
+| Line coverage at the reduced size, all modules together (three modules of constant functions are under 90%) | 96.4% (1,406 of 1,458 lines) | 90% | `make coverage-ci` | current RTL |
+| Coverage points on blocks and branch arms at the reduced size | 97.7% (693 of 709) | 90% | `make coverage-ci` | current RTL |
 | Mutant rows of 30 that are killed | 29, and one waived | every row killed or waived, at most two waived | `make mutants` | current RTL |
 | Release-gating properties of lkb_seq proved without a depth bound | 6 of 6 | all | `make formal` | RTL before the reset additions |
 | Checker mutants that silence one alarm source each, killed by a test | 36 of 36 | all | `make mutants-checkers` | RTL before the reset additions |
