@@ -186,6 +186,16 @@ with it. These figures are estimates from the items above. A whole cold ``make c
 because the machine stayed at a load average of 20 to 33 on eight cores
 throughout, and a wall-clock time taken there would not say what CI takes.
 
+Later, one whole ``make -j8 ci`` from a fresh clone of the current RTL was
+timed with the shared ccache of the other builds, which held objects of
+earlier RTL, so it was neither cold nor warm. It shared the machine with a
+gate-level run and ``make formal`` (about three cores). It took 26 minutes
+58 seconds of wall time and 9,887 s (165 CPU-minutes) of CPU time, and it
+stopped on one stale reason of ``dv/cov/lines.tsv`` and one mutant row whose
+line had been rewritten, both since fixed. That CPU time alone is about
+83 minutes on two cores before any cold compilation is added, so a cold run
+on two cores may come close to the 120-minute limit.
+
 Test targets
 ------------
 
@@ -1676,12 +1686,12 @@ not built yet, or a weakness found by a probe or by reasoning.
   lkb_fadd writes. The functional holes marked "Missing test" under Coverage
   have no test either.
 - A cold ``make ci`` is estimated at about 23 to 28 minutes on eight cores,
-  more than the fifteen aimed at, and about 85 to 95 minutes on two, which
-  leaves 25 to 35 minutes of the 120-minute limit (see "CI time"). The
-  largest items are the builds and runs of ``coverage-ci`` and the 30 drawn
-  mutant rows, each of which verilates its unit's testbench again. A whole
-  cold run has not been timed since ``coverage-ci`` and ``formal-ci`` joined
-  CI.
+  more than the fifteen aimed at. A whole run with a partly filled ccache took
+  165 CPU-minutes, so on two cores a cold run may come close to the
+  120-minute limit (see "CI time"). The largest items are the builds and runs
+  of ``coverage-ci`` and the 30 drawn mutant rows, each of which verilates its
+  unit's testbench again. A whole cold run has not been timed since
+  ``coverage-ci`` and ``formal-ci`` joined CI.
 - Design review rows without a test: 11 (no layout times the SRAM path,
   because only one PE is laid out), C8 (the 4,095-cycle fallback for a
   dropped operation that never ends, by reasoning) and L4 of the review of
