@@ -275,6 +275,68 @@ Reduced top level (``make synth-reduced``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
+lkb_mmpe (4)               247,144    +185.4            0  ``mask_reg`` of the array into
+                                                           ``prod_par_reg`` of PE 1
+lkb_mmarray, own            30,524    +696.4            0  word count of schedule 0 into the
+                                                           second alarm record
+lkb_resid                   59,016    +424.7            0  ``opc_reg`` of lkb_fadd to the
+                                                           vector residue prediction
+lkb_fadd (two copies)       25,386    +386.8            0  ``state_reg`` to the output parity
+                                                           of the checking copy
+lkb_seq                     16,894    +231.3            0  held loop count to ``ck0_par_reg``
+lkb_opmem                   14,494    +434.2            0  the held job word of lkb_seq to a
+                                                           bank's row register
+lkb_regs                    13,363    +307.3            0  a schedule's latency count to the
+                                                           write response of the AXI4 window
+lkb_fmgr                    13,523    +658.5            0  ``state_reg`` of lkb_seq to
+                                                           ``wait_reg``
+lkb_mask_copy (2)               46   +1804.1            0  copy to ``error`` of the array's
+                                                           copy
+Top-level ports                 53   +1008.9            0  AXI4 read data to ``s_axi_rresp``
+Total                      420,443    +185.4            0
+=====================  ===========  ========  ===========  =====================================
+
+All 27,370 endpoints meet timing, and every row of the netlist check passes,
+the state copy of each scheduler among them. This run is of the current RTL:
+the retirement mask copies, the resets added for the gate-level check, the
+state copy of the schedulers and the progress limit of lkb_fmgr. It took 31
+minutes on a loaded machine (19 minutes of CPU time). Both retirement modes
+give the plain run's worst slack. The SRAM macros have room: 1,081.3 ps on
+the worst path out of a macro and 1,825.5 ps on the worst path into one.
+
+The run before it, of the RTL with the mask copies but before those changes,
+gave +202.1 ps (419,120 cells, 27,066 endpoints, all 75 rows of the netlist
+check passing).
+
+No path from lkb_fmgr's mask leaves lkb_fmgr except the wires to the two
+copies. Each copy takes 23 cells, and nothing but a wire and the twin's
+inverter lies between the mask register and a copy. In the run with the copies
+and before the later changes, against the run before the copies, the paths
+into lkb_regs gained 92.3 ps and those into lkb_opmem 92.1 ps, and their worst
+paths started at the array's own ``mask_reg``. It feeds the compare with the array's copy that
+holds ``ready`` low after a change, and from ``ready`` the path runs through
+the issue decision of lkb_seq, the array's read request and the bank
+arbitration of lkb_opmem into a bank's code register and, through the host
+grant, into the read credit of the AXI4 window. That chain crosses the chip
+twice whatever starts it, and it stays until ``ready`` itself is registered in
+lkb_mmarray.
+
+The run before the copies (415,907 cells) gave
++210.6 ps at the array's ``mask_reg`` into PE 0, +236.4 ps into the AXI4
+window and +350.1 ps into a bank's code register.
+
+The PE path's slack has moved between runs although the PE's RTL was the
+same: earlier runs of nearly the same RTL gave between -66.1 ps and +153.0 ps
+on the ring head path into PE 0, because Yosys's generated names change and
+the PE then maps differently (61,086 against 61,330 cells).
+
+Full design (``make synth``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=====================  ===========  ========  ===========  =====================================
+Unit                   Cells        Slack ps  Failing      Worst path
+                                              endpoints
+=====================  ===========  ========  ===========  =====================================
 lkb_mmpe (32)            1,988,288    +146.7            0  fix-bus register of the array into
                                                            ``prod_par_reg`` of PE 0
 lkb_mmarray, own            89,010    +206.1            0  word count of schedule 1 into the

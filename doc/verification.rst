@@ -2008,8 +2008,12 @@ The table gives the last run of ``make formal`` with ``FORMAL_JOBS=2`` on
 the current harnesses. Every task was decided and the target passed, in 1,049
 s (18 minutes) of wall time, ``formal-sva`` included (30,142 checks and 80
 cases). The machine was shared, with a load average of about 23 on eight
-cores. A task's run time is sby's elapsed time for its own call, front end
-included. A reachability task passes when its target is reached within the
+cores. The target was run again, whole, on the current RTL (with the state
+copy of the schedulers, the progress limit of lkb_fmgr and the argument lists
+of lkb_seq_desc), and all 48 tasks were decided again and passed, in 23
+minutes 49 seconds of wall time on a machine shared with a whole ``make ci``.
+A task's run time is sby's elapsed time for its own call, front end
+included, and the times in the table are those of the first run. A reachability task passes when its target is reached within the
 bound, and the step is the first at which it is.
 
 ==========================  ========  ===============  =========  ================  ========

@@ -113,12 +113,12 @@ the last column. The limits are the specification's, and
 | Line coverage at the reduced size, all modules together (three modules of constant functions are under 90%) | 96.4% (1,406 of 1,458 lines) | 90% | `make coverage-ci` | current RTL |
 | Coverage points on blocks and branch arms at the reduced size | 97.7% (693 of 709) | 90% | `make coverage-ci` | current RTL |
 | Mutant rows of 30 that are killed | 29, and one waived | every row killed or waived, at most two waived | `make mutants` | current RTL |
-| Release-gating properties of lkb_seq proved without a depth bound | 6 of 6 | all | `make formal` | RTL before the reset additions |
+| Release-gating properties of lkb_seq proved without a depth bound | 6 of 6 | all | `make formal` | current RTL |
 | Checker mutants that silence one alarm source each, killed by a test | 36 of 36 | all | `make mutants-checkers` | RTL before the reset additions |
-| Tasks of `make formal` decided (proofs unbounded, covers reached) | 48 of 48 | all | `make formal` | RTL before the reset additions |
+| Tasks of `make formal` decided (proofs unbounded, covers reached) | 48 of 48 | all | `make formal` | current RTL |
 | One PE alone, worst slack at 480 MHz, slow corner, before placement | +172.6 ps | 0 | `make synth-pe` | PE before the fix input check |
 | lkb_fadd alone, worst slack at 480 MHz | +288.5 ps | 0 | `make synth-fadd` | current RTL |
-| Reduced top level (4 PEs), worst slack at 480 MHz | +215.9 ps | 0 | `make synth-reduced` | RTL before the PE-local checks |
+| Reduced top level (4 PEs), worst slack at 480 MHz, before placement | +185.4 ps | 0 | `make synth-reduced` | current RTL |
 | Whole design, worst slack at 480 MHz, before placement | +146.7 ps | 0 | `make synth` | RTL before the reset additions |
 | Whole design, cells | 2,220,097 | | `make synth` | RTL before the reset additions |
 | Layout of one PE: routed, no DRC violation, no negative setup or hold slack | not routed; after global routing, setup -8.1 ps at WC on one input path (478 MHz) and hold +14.6 ps at BC; detailed routing stopped after its first iteration with 9,541 violations | routed, clean | `make pnr` | current PE before the reset of `n_acc_reg` |
