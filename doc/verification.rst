@@ -1406,7 +1406,7 @@ Run                 Result                                     Run time
 ``gate-pe``, prod   1,181 rows compared, no mismatch, no X     253 s
 ``gate-pe``, qloop  497 rows compared, no mismatch, no X       221 s
 ``gate-pe``, flush  1,946 rows compared, no mismatch, no X     482 s
-``gate-top``        FAIL, X from cycle 2,366, stopped          570 s
+``gate-top``        PASS, 2 jobs, 6,208 cycles, no X           823 s
 ==================  =========================================  ============
 
 In the PE netlist 1,297 of the 1,665 flops are known after reset, and none of
@@ -1456,7 +1456,19 @@ Icarus does not evaluate again a continuous assignment of a function
 changes, so that run cannot complete a job. The netlist has no such
 functions.
 
-On the netlist with these resets, ``gate-top`` still fails, later. No
+On the netlist of the current RTL, in which ``n_acc_reg`` of the PE has its
+synchronous reset too (below), ``gate-top`` passes. Both jobs (a 128-bit
+MONTMUL in 304 cycles and a 96-bit MODEXP in 3,657 cycles) completed with
+the results of the reference model. No output was X after reset, and 22,238
+of the netlist's 26,693 flops were known after reset and none of them was X
+later, in 6,208 cycles. The
+simulation took 823 s and the whole target 20 minutes 26 seconds with the
+monitor and the compile, after 31 minutes of ``make synth-reduced``, on a
+machine shared with a whole ``make ci``. ``gate-pe`` was not run again on
+the PE with that reset.
+
+On the netlist with the other resets but not that one, ``gate-top`` failed
+later than before. No
 control flop and no output was X from reset through the sweep (which ended
 at cycle 2,103, as in the RTL run) and the loading, submission and start of
 the MONTMUL. At cycle 2,366, at the end of the fix pass of that
@@ -1479,10 +1491,9 @@ value when it is loaded, and the cell models do not mask it. An X in
 cycle 2,358, although the fix word was known), ``fix_mul_reg`` and the fix
 pass check are X, and the reset error registers of the PE load the X. As in
 the RTL, the load ignores the old value, so the X is a pessimism of the
-simulation of the shared adder. A synchronous reset of ``n_acc_reg`` should end
-it, but that is a change of the PE, which needs a new ``make synth-pe``, a new
-``gate-pe`` and a new reduced netlist, and it was not made here (see Known
-issues). Why ``gate-pe`` did not show it has not been looked into. Its PE
+simulation of the shared adder. A synchronous reset of ``n_acc_reg`` ended
+it (the passing run above). Why ``gate-pe`` did not show it has not been
+looked into. Its PE
 netlist comes from a synthesis of its own (``make synth-pe``).
 
 The X check fails when a reset is missing. In a copy of the reduced netlist
@@ -1733,14 +1744,9 @@ not built yet, or a weakness found by a probe or by reasoning.
   of ``lkb_seq_step`` flipped in the first cycle in which lkb_fmgr is in its
   flush state. The PE alarm comes at cycle 4225 and the SEQ alarm at cycle
   4233. Expected: the abort right after the SEQ alarm.
-- ``make gate-top`` fails. From cycle 2,366, at the end of the first
-  MONTMUL's fix pass, the reduced netlist has ``err_iter`` and ``err_pass``
-  of PE 3 at X, then the array's alarm record, lkb_fmgr, lkb_fadd and
-  lkb_resid, and from cycle 2,372 ``s_axi_awready`` and ``s_axi_arready``,
-  so no job completes (Gate-level check). The X comes from ``n_acc_reg`` of
-  lkb_mmpe_res, which has no reset and whose load shares an adder with its
-  accumulate in the netlist. That register now has a synchronous reset, and
-  ``make gate-top`` and ``make gate-pe`` have not been run again since.
+- ``make gate-pe`` has not been run again since ``n_acc_reg`` of the PE got
+  its synchronous reset, so the PE netlist's check from X is of the PE before
+  it. ``make gate-top`` passes on the current RTL.
 
 Formal
 ------

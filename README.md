@@ -122,8 +122,8 @@ the last column. The limits are the specification's, and
 | Whole design, worst slack at 480 MHz, before placement | +146.7 ps | 0 | `make synth` | RTL before the reset additions |
 | Whole design, cells | 2,220,097 | | `make synth` | RTL before the reset additions |
 | Layout of one PE: routed, no DRC violation, no negative setup or hold slack | not routed; after global routing, setup -8.1 ps at WC on one input path (478 MHz) and hold +14.6 ps at BC; detailed routing stopped after its first iteration with 9,541 violations | routed, clean | `make pnr` | current PE before the reset of `n_acc_reg` |
-| Netlist of one PE from X against the RTL, four datapath tests | same outputs on every compared cycle | same | `make gate-pe` | RTL before the PE-local checks |
-| Netlist of the reduced top level from X: known control outputs after reset, one top-level job | fails at cycle 2,366, where `n_acc_reg` of the PE goes X | passes | `make gate-top` | RTL with the reset additions, before the reset of `n_acc_reg` |
+| Netlist of one PE from X against the RTL, four datapath tests | same outputs on every compared cycle | same | `make gate-pe` | RTL before the PE-local checks and the reset of `n_acc_reg` |
+| Netlist of the reduced top level from X: known control outputs after reset, one MONTMUL and one MODEXP against the reference model | passes, no X on an output or a known flop in 6,208 cycles | passes | `make gate-top` | current RTL |
 | Cold CI run from a clean clone, eight cores | 33 minutes | 30 minutes (aim) | `make ci` | current RTL |
 
 The RTL before the held write of lkb_fadd also lacks the PE-local checks, the
@@ -149,10 +149,10 @@ items are these:
   misses 480 MHz by 8.1 ps on one input path. The top level (about 2.2
   million cells) is too large to lay out on these machines, so only the PE
   is laid out, as a block.
-- `make gate-top` has not been run since the reset of the PE register that
-  made it fail. `make synth` ran on the RTL before the reset additions, and
-  three groups of paths outside the PE have less margin before placement
-  than the PE's layout lost to wires and the clock tree.
+- `make synth` ran on the RTL before the reset additions, and three groups
+  of paths outside the PE have less margin before placement than the PE's
+  layout lost to wires and the clock tree. `make gate-pe` has not been run
+  since the last reset added to the PE.
 - A cold `make ci` is estimated at 23 to 28 minutes on eight cores, over the
   fifteen aimed at.
 - A flip of lkb_seq's step state or checkpoint in the cycle of an issue or
