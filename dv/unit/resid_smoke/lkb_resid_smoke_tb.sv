@@ -161,6 +161,18 @@ module lkb_resid_smoke_tb;
   logic [`LKB_ALARM_W-1:0] alarm_log[$];
   always @(posedge clk) if (rst_n && alarm_valid) alarm_log.push_back(alarm);
 
+  // Alarms and stream end results after a flush, counted from the cycle after
+  // the clock edge that takes the flush
+  bit flush_watch = 0;
+  bit flush_taken = 0;
+  int late_alarms = 0;
+  int late_ends = 0;
+  always @(posedge clk) begin
+    if (flush_watch && flush) flush_taken <= 1'b1;
+    if (flush_taken && alarm_valid) late_alarms++;
+    if (flush_taken && dut.end_valid != 0) late_ends++;
+  end
+
   // op_end must follow fadd_done by exactly two cycles with the same chain
   int done_cycle[$];
   bit done_chain_q[$];
@@ -328,6 +340,33 @@ module lkb_resid_smoke_tb;
       sb.check({name, " raises RES_TAG"}, alarm_seen(`LKB_ASRC_RES_TAG, slot), $sformatf(
                "%0d alarms", alarm_log.size()));
     else sb.check({name, " no alarm"}, alarm_log.size() == 0);
+  endtask
+
+  // One row on one port, then a flush the given number of cycles after the
+  // row's clock edge. Whatever stage of the stream the flush meets, neither its
+  // end result nor its alarm may come out after the flush.
+  task automatic flush_stream(string name, int port, int slot, word_q words, int offset);
+    alarm_log.delete();
+    late_alarms = 0;
+    late_ends   = 0;
+    flush_taken = 1'b0;
+    flush_watch = 1'b1;
+    rd_valid[port] <= 1'b1;
+    rd_data[port*64+:64] <= {words[1], words[0]};
+    rd_side[port*11+:11] <= {1'b0, slot[5:0], 1'b1, 1'b1, 2'b11};
+    @(posedge clk);
+    rd_valid[port] <= 1'b0;
+    wait_cycles(offset);
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    wait_cycles(12);
+    sb.check($sformatf("%s, flush %0d cycles after the row: no end result after it", name, offset),
+             late_ends == 0, $sformatf("%0d cycles with an end result", late_ends));
+    sb.check($sformatf("%s, flush %0d cycles after the row: no alarm after it", name, offset),
+             late_alarms == 0, $sformatf("%0d cycles with an alarm", late_alarms));
+    flush_watch = 1'b0;
+    flush_taken = 1'b0;
   endtask
 
   // N' = -N^-1 mod 2^64 by Newton iteration
@@ -759,6 +798,23 @@ module lkb_resid_smoke_tb;
         waited++;
       end
       sb.check("idle within 40 cycles of a flush in mid-stream", idle && waited <= 40);
+    end
+
+    // Flush at every stage of a stream's end check. The last offset comes after
+    // the check has finished, so the wrong row must have raised its alarm by
+    // then, which shows that the offsets cover every stage.
+    begin
+      word_q w = random_words(2);
+      word_q bad;
+      store(0, 4, w);
+      bad = w;
+      bad[1] = bad[1] ^ 32'h0000_8000;
+      for (int offset = 0; offset <= 8; offset++) begin
+        flush_stream("right row on ARR_B", `LKB_RD_ARR_B, 4, w, offset);
+        flush_stream("wrong row on FADD_A", `LKB_RD_FADD_A, 4, bad, offset);
+      end
+      sb.check("wrong row on FADD_A, flush 8 cycles after the row: RES_TAG before it",
+               alarm_seen(`LKB_ASRC_RES_TAG, 4), $sformatf("%0d alarms", alarm_log.size()));
     end
 
     // Residue prediction of every vector opcode, then the same cases with one
