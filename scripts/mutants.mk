@@ -1,10 +1,11 @@
-# Mutant runs: each unit's share of dv/mutants/mutants.tsv against its own test
+# Mutant runs: each unit's share of dv/mutants/mutants.tsv against its own test,
+# and the checker rows of dv/mutants/checkers.tsv
 
 MUTANT_UNITS ?= opmem regs fmgr seq mmarray fadd resid
 MUTANT_ROWS := $(shell python3 scripts/mutants.py ids --units "$(MUTANT_UNITS)")
 MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 
-.PHONY: mutants mutants-draw mutants-checkers
+.PHONY: mutants mutants-draw mutants-checkers mutants-locate mutants-checkers-locate
 
 # One make target per row, so that the rows share the cores with everything
 # else, and then one report that fails unless every row is killed, waived or
@@ -12,8 +13,14 @@ MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 mutants: $(addprefix mutant-run-,$(MUTANT_IDS))
 	python3 scripts/mutants.py report --units "$(MUTANT_UNITS)" --build $(BUILD)
 
-mutant-run-%:
+mutant-run-%: | mutants-locate
 	@python3 scripts/mutants.py run --ids $* --build $(BUILD)
+
+# Every row must be found before any runs: a table with a repeated id, or a
+# row whose line is gone or cannot be told from other lines of the same text,
+# stops the run here
+mutants-locate:
+	python3 scripts/mutants.py locate
 
 # A row waits for its unit's own test to pass, which also fills the compiler
 # cache with the unchanged objects of its testbench. make ci runs the unit
@@ -43,5 +50,8 @@ CHECKER_IDS := $(shell python3 scripts/mutants.py ids --group checkers)
 mutants-checkers: $(addprefix mutant-checker-run-,$(CHECKER_IDS))
 	python3 scripts/mutants.py report --group checkers --build $(BUILD)
 
-mutant-checker-run-%:
+mutant-checker-run-%: | mutants-checkers-locate
 	@python3 scripts/mutants.py run --group checkers --ids $* --build $(BUILD)
+
+mutants-checkers-locate:
+	python3 scripts/mutants.py locate --group checkers

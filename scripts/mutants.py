@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Draw and run the one-line RTL mutants listed in dv/mutants/mutants.tsv."""
+"""Draw and run the one-line RTL mutants of dv/mutants/mutants.tsv and the
+checker mutants of dv/mutants/checkers.tsv."""
 
 import argparse
 import csv
@@ -13,7 +14,11 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/mutants.tsv"
-FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test", "status", "reason"]
+CHECKER_TABLE = "dv/mutants/checkers.tsv"
+# above and below hold the nearest code lines around the row's line, which
+# single it out when its text occurs more than once in its file
+FIELDS = ["id", "unit", "class", "file", "line", "old", "new", "test", "status", "reason",
+          "above", "below"]
 
 UNITS = {
     "regs": ["lkb_regs*.v", "lkb_axil_slave.v", "lkb_axi_window.v", "lkb_fifo.v"],
@@ -75,8 +80,11 @@ SKIP = re.compile(
 
 # Rows of class "checker" each silence one alarm source. They are written by
 # hand, not drawn, run against one named fault test, and form a group of their
-# own (make mutants-checkers) outside the drawn rows and their CI shares.
+# own (make mutants-checkers) outside the drawn rows and their CI shares. They
+# live in a table of their own with ids c1, c2 and so on, so that a checker
+# row and a drawn row can never share an id.
 CHECKER = "checker"
+ID_FORMAT = {TABLE: re.compile(r"[1-9][0-9]*"), CHECKER_TABLE: re.compile(r"c[1-9][0-9]*")}
 
 # A row's test is a make target, or a target and one of its tests
 # (test-top-fault:fixpass_pe). Then only that test runs, as the make targets
@@ -137,46 +145,82 @@ def shuf(lines, count):
     return [line for line in result.stdout.splitlines() if line]
 
 
+class Unlocated(Exception):
+    """Several lines hold a row's text, and its neighbours do not single one out."""
+
+
+def squeeze(text):
+    return " ".join(code(text).split())
+
+
+def neighbours(lines, number):
+    """The nearest code lines above and below line number, with their blanks
+    squeezed so that a realignment does not lose them."""
+    above = next((squeeze(text) for text in reversed(lines[:number - 1]) if code(text)), "")
+    below = next((squeeze(text) for text in lines[number:] if code(text)), "")
+    return above, below
+
+
 def locate(row, rtl="rtl"):
     """Line number of the row's text in the RTL, or None if the line is gone.
 
-    A line that has moved is found again by its text, if that text occurs
-    exactly once in the file.
+    A line is found by its text wherever it has moved. Where that text occurs
+    more than once in the file, the one line whose neighbours are still the
+    row's above and below is taken. Otherwise Unlocated is raised, because
+    taking any of them could mutate the wrong line.
     """
     path = os.path.join(rtl, os.path.relpath(row["file"], "rtl"))
     if not os.path.exists(path):
         return None
     with open(path) as handle:
         lines = handle.readlines()
-    number = int(row["line"])
-    if number <= len(lines) and code(lines[number - 1]) == row["old"]:
-        return number
     matches = [i + 1 for i, text in enumerate(lines) if code(text) == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    if len(matches) < 2:
+        return matches[0] if matches else None
+    winners = [number for number in matches
+               if neighbours(lines, number) == (row["above"], row["below"])]
+    if len(winners) != 1:
+        raise Unlocated(
+            f"row {row['id']}: lines {', '.join(map(str, matches))} of {row['file']} hold its text, "
+            f"and {'none' if not winners else 'more than one'} of them has its neighbours")
+    return winners[0]
+
+
+def follow(row, number, rtl="rtl"):
+    """Give a located row its current line number and neighbours."""
+    with open(os.path.join(rtl, os.path.relpath(row["file"], "rtl"))) as handle:
+        lines = handle.readlines()
+    row["line"] = str(number)
+    row["above"], row["below"] = neighbours(lines, number)
 
 
 def draw(args):
     """Drop rows whose line is gone or that do not build, then draw new rows
     until every unit has its share again. Kept rows are never changed except
-    for the line number of a line that moved."""
+    for the line number and neighbours of a line that moved. A row that
+    cannot be located stops the draw before anything is written."""
+    table = read_table(TABLE)
     existing = []
-    checkers = []
-    for row in read_table():
-        if row["class"] == CHECKER:
-            checkers.append(row)
+    unlocated = []
+    for row in table:
+        try:
+            number = locate(row)
+        except Unlocated as error:
+            unlocated.append(str(error))
             continue
-        number = locate(row)
         if number is None or row["status"] == NO_BUILD:
             print(f"row {row['id']} leaves the table: "
                   f"{'its line is gone' if number is None else 'it does not build'}")
             continue
         if str(number) != row["line"]:
             print(f"row {row['id']} follows its line from {row['line']} to {number}")
-            row["line"] = str(number)
+        follow(row, number)
         existing.append(row)
+    if unlocated:
+        sys.exit("\n".join(unlocated) + "\nnothing drawn: give these rows their current line, above and below by hand")
 
     taken = {(row["file"], row["line"]) for row in existing}
-    next_id = 1 + max([int(row["id"]) for row in read_table()] or [0])
+    next_id = next_drawn_id(table)
     control_left = max(CONTROL_ROWS - sum(1 for row in existing if row["class"] == "control"), 0)
     wants = {unit: SHARE[unit] - sum(1 for row in existing if row["unit"] == unit)
              for unit in sorted(SHARE)}
@@ -197,32 +241,81 @@ def draw(args):
         for key in picked:
             path, number, body, kind = keys[key]
             match, replacement = first_operator(body)
-            new_rows.append({
+            row = {
                 "id": str(next_id), "unit": unit, "class": kind, "file": path,
                 "line": str(number), "old": body.strip(),
                 "new": (body[:match.start()] + replacement + body[match.end():]).strip(),
-                "test": TESTS[unit], "status": "not run", "reason": ""})
+                "test": TESTS[unit], "status": "not run", "reason": ""}
+            follow(row, number)
+            new_rows.append(row)
             next_id += 1
-    write_table(existing + new_rows + checkers)
-    print(f"drew {len(new_rows)} rows into {TABLE}, which now has {len(existing) + len(new_rows)}"
-          f" drawn rows and {len(checkers)} checker rows")
+    write_table(TABLE, existing + new_rows, next_id)
+    print(f"drew {len(new_rows)} rows into {TABLE}, which now has {len(existing) + len(new_rows)} rows")
     return 0
 
 
-def read_table():
-    if not os.path.exists(TABLE):
-        return []
-    with open(TABLE) as handle:
-        lines = [line for line in handle if not line.startswith("#")]
-    return list(csv.DictReader(lines, delimiter="\t"))
+NEXT_ID = re.compile(r"^# Next id: (\d+)$")
 
 
-def write_table(rows):
-    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
-    with open(TABLE, "w") as handle:
-        handle.write("# Deliberate test bugs: each row is applied to a copy of rtl/, never to the product.\n")
-        handle.write("# Drawn by scripts/mutants.py draw; rows are only added, and leave only if they do not"
-                     " build or their line is gone.\n")
+def next_drawn_id(rows):
+    """The id of the next drawn row. The table keeps it in a comment, so that
+    the id of a row that has left is never given to another."""
+    stored = 0
+    if os.path.exists(TABLE):
+        with open(TABLE) as handle:
+            for line in handle:
+                match = NEXT_ID.match(line.rstrip("\n"))
+                if match:
+                    stored = int(match.group(1))
+    return max([stored] + [int(row["id"]) + 1 for row in rows])
+
+
+def read_table(path):
+    """Rows of one table. A table with a wrong header, a short or long row, an
+    id out of its table's form, a row of the other group or an id used twice
+    is refused, and so is a row of an unknown unit."""
+    if not os.path.exists(path):
+        sys.exit(f"{path}: no such table")
+    with open(path) as handle:
+        numbered = [(number, line) for number, line in enumerate(handle, 1) if not line.startswith("#")]
+    reader = csv.DictReader([line for _, line in numbered], delimiter="\t")
+    if reader.fieldnames != FIELDS:
+        sys.exit(f"{path}: the header is not {' '.join(FIELDS)}")
+    rows = list(reader)
+    errors = []
+    seen = {}
+    for (number, _), row in zip(numbered[1:], rows):
+        if None in row or None in row.values():
+            errors.append(f"{path}:{number}: {len(FIELDS)} fields wanted")
+            continue
+        if not ID_FORMAT[path].fullmatch(row["id"]):
+            errors.append(f"{path}:{number}: id {row['id']} is out of this table's form")
+        if (row["class"] == CHECKER) != (path == CHECKER_TABLE):
+            errors.append(f"{path}: row {row['id']} is of class {row['class']}, which belongs in the other table")
+        if row["unit"] not in UNITS:
+            errors.append(f"{path}: row {row['id']} names no known unit ({row['unit']})")
+        if row["id"] in seen:
+            errors.append(f"{path}: id {row['id']} is used on lines {seen[row['id']]} and {number}")
+        seen.setdefault(row["id"], number)
+    if errors:
+        sys.exit("\n".join(errors))
+    return rows
+
+
+def write_table(path, rows, next_id=None):
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    if path == TABLE:
+        next_id = max(next_id or 0, next_drawn_id(rows))
+    with open(path, "w") as handle:
+        if path == TABLE:
+            handle.write("# Deliberate test bugs: each row is applied to a copy of rtl/, never to the product.\n")
+            handle.write("# Drawn by scripts/mutants.py draw; rows are only added, and leave only if they do not"
+                         " build or their line is gone.\n")
+            handle.write(f"# Next id: {next_id}\n")
+        else:
+            handle.write("# Deliberate test bugs: each row silences one alarm source in a copy of rtl/,"
+                         " never in the product.\n")
+            handle.write("# Written by hand; ids start with c, so that they never meet those of mutants.tsv.\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in rows:
@@ -328,10 +421,14 @@ def single_code(workdir, logs):
 
 def run_one(row, args):
     workdir = os.path.abspath(os.path.join(args.build, "mutants", "m" + row["id"]))
-    rtl_copy = apply(row, workdir)
-    if rtl_copy is None:
-        verdict, log = GONE, ""
+    log = ""
+    try:
+        rtl_copy = apply(row, workdir)
+    except Unlocated as error:
+        rtl_copy, verdict = None, f"error: {error}"
     else:
+        verdict = GONE
+    if rtl_copy is not None:
         targets, logs = make_targets(row["test"])
         # One failing run kills the mutant, so a target that runs many tests
         # stops at the first failure when it supports STOP_AT_FAIL
@@ -353,13 +450,16 @@ def run_one(row, args):
     return verdict
 
 
+def table_of(group):
+    return CHECKER_TABLE if group == "checkers" else TABLE
+
+
 def selected(args):
     """Rows named by --ids (spaces or commas) or --units. Naming a row or unit
     that the table does not hold is an error, so a typo never passes as an
     empty run."""
-    rows = read_table()
     group = getattr(args, "group", "")
-    rows = [row for row in rows if (row["class"] == CHECKER) == (group == "checkers")]
+    rows = read_table(table_of(group))
     if args.ids:
         ids = set(args.ids.replace(",", " ").split())
         missing = ids - {row["id"] for row in rows}
@@ -398,12 +498,47 @@ def report(args):
             failures += 1
     print(f"mutants: {len(rows) - failures - known} passed, {failures} failed, {known} known issues")
     if args.record:
-        table = read_table()
+        path = table_of(args.group)
+        table = read_table(path)
         for row in table:
             verdict = verdicts.get(row["id"])
             if verdict and not (row["status"] in ("waived", KNOWN) and verdict == "survived"):
                 row["status"] = verdict
-        write_table(table)
+        write_table(path, table)
+    return 1 if failures else 0
+
+
+def locate_rows(args):
+    """Find the line of every row of a group and fail if any row's line is
+    gone or cannot be told from the others that hold its text. With --write,
+    rows that moved get their current line numbers and neighbours."""
+    read_table(TABLE)
+    read_table(CHECKER_TABLE)
+    path = table_of(args.group)
+    table = read_table(path)
+    failures = 0
+    for row in table:
+        try:
+            number = locate(row)
+        except Unlocated as error:
+            print(f"mutants: {error}")
+            failures += 1
+            continue
+        if number is None:
+            print(f"mutants: row {row['id']}: {GONE} from {row['file']} "
+                  f"({'make mutants-draw drops it and draws another' if path == TABLE else 'rewrite it by hand'})")
+            failures += 1
+            continue
+        moved = str(number) != row["line"]
+        if moved:
+            print(f"row {row['id']} follows its line in {row['file']} from {row['line']} to {number}")
+        above, below = row["above"], row["below"]
+        follow(row, number)
+        if not moved and (row["above"], row["below"]) != (above, below):
+            print(f"row {row['id']} has new neighbours at line {number} of {row['file']}")
+    if args.write and not failures:
+        write_table(path, table)
+    print(f"{path}: {len(table) - failures} of {len(table)} rows located")
     return 1 if failures else 0
 
 
@@ -481,7 +616,12 @@ def eqy(args):
             failures += 1
             continue
         workdir = os.path.abspath(os.path.join(args.build, "mutants", "eqy" + row["id"]))
-        rtl_copy = apply(row, os.path.join(workdir, "gate"))
+        try:
+            rtl_copy = apply(row, os.path.join(workdir, "gate"))
+        except Unlocated as error:
+            print(f"mutant {row['id']}: {error}")
+            failures += 1
+            continue
         if rtl_copy is None:
             print(f"mutant {row['id']}: {GONE}")
             failures += 1
@@ -523,7 +663,10 @@ def copy(args):
     row = dict(rows[0])
     if args.new:
         row["new"] = args.new
-    rtl_copy = apply(row, args.out)
+    try:
+        rtl_copy = apply(row, args.out)
+    except Unlocated as error:
+        sys.exit(f"mutant {row['id']}: {error}")
     if rtl_copy is None:
         sys.exit(f"mutant {row['id']}: {GONE}")
     files = sorted({path for pattern in UNITS[row["unit"]]
@@ -551,6 +694,9 @@ def main():
     command.add_argument("--out", required=True)
     command.add_argument("--suffix", default="_m")
     command.add_argument("--new", default="")
+    command = sub.add_parser("locate")
+    command.add_argument("--group", default="", choices=["", "checkers"])
+    command.add_argument("--write", action="store_true")
     for name in ("ids", "run", "report", "eqy"):
         command = sub.add_parser(name)
         command.add_argument("--units", default="")
@@ -564,6 +710,8 @@ def main():
     args = parser.parse_args()
     if args.command == "draw":
         return draw(args)
+    if args.command == "locate":
+        return locate_rows(args)
     if args.command == "ids":
         if args.group == "checkers":
             print(" ".join(row["id"] for row in selected(args)))
