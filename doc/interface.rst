@@ -57,10 +57,13 @@ other cycle. ``STATUS.SWEEP`` shows the sweep.
 Registers
 ---------
 
-Offsets are byte offsets on the AXI4-Lite port. Every register is 32 bits
-wide. A write must have all four strobes set. A write with a partial strobe,
+Offsets are byte offsets on the AXI4-Lite port, and offsets that are not a
+multiple of four are unmapped. Every register is 32 bits wide. A write must
+have all four strobes set. A write with a partial strobe,
 a write to a read-only register, and any access to an unmapped offset are
 answered with SLVERR, change nothing, and a read of them returns zero.
+A register write takes effect as its response is offered (BVALID). The
+exception is a zeroize, which shows in STATUS and FLUSH from the cycle after.
 The register header ``sw/lkb_pka_regs.h`` gives the offsets, fields and codes
 of this page and the host bank map as C macros, and ``make test-regmap``
 checks it against this page, the RTL's defines and the registers on the bus.
@@ -112,9 +115,10 @@ Off    Name            Access  Reset        Fields
 Bits outside the listed fields are ignored on write and read as zero. A read
 of a write-only register (CTRL, JOB_SUBMIT, CQ_POP) returns zero with OKAY. A
 write to ABORT_THRESH whose bits 7:0 are zero is refused with SLVERR. CTRL.ZEROIZE is ignored
-while the sweep runs or the engine is locked. A write to CQ_POP while the
-completion queue is empty is answered with SLVERR. A read of CQ_HEAD0 or
-CQ_HEAD1 has no side effect.
+while the sweep runs or the engine is locked (answered OKAY). A write to
+CQ_POP while the completion queue is empty is answered with SLVERR. A read
+of CQ_HEAD0 or CQ_HEAD1 has no side effect, and both read zero while the
+queue is empty.
 
 Jobs
 ----
@@ -136,26 +140,28 @@ EBITS     MODEXP: bit length of the exponent. RSA_CRT: bit length of e
 DBITS     RSA_CRT: bit length used for both dp and dq
 ========  ==========================================================================
 
-A descriptor is valid when the opcode is one of the three, 2 <= NBITS <= 4,096,
-and:
+A descriptor is valid when the opcode is one of the three,
+2 <= NBITS <= 32·MAX_WORDS (4,096 in the product), and:
 
 - MODEXP: 1 <= EBITS <= 32·s + 64;
 - RSA_CRT: PBITS = QBITS >= 2, PBITS + QBITS - 1 <= NBITS <= PBITS + QBITS,
   1 <= DBITS <= PBITS + 64 and 2 <= EBITS <= 64.
 
 An invalid descriptor is accepted into the queue and completes with status
-INVALID without touching memory. NBITS, PBITS and QBITS must be the exact bit
-lengths of N, p and q (top bit set), because setup starts from 2^(bitlen-1).
-The moduli N, p and q must be odd, and an even modulus ends the job with
-status FAULT. A value with more bits than its
-length field states is used as the lengths give: the words above the stated
-word count are ignored, and any bits above the stated bit length within the
-top word make the result undefined.
+INVALID without reading its inputs. NBITS, PBITS and QBITS must be the exact
+bit lengths of N, p and q (top bit set), because setup starts from
+2^(bitlen-1). EBITS and DBITS may be larger than the length of their
+exponents, which then have leading zero bits. The moduli N, p and q must be
+odd, and an even modulus ends the job with status FAULT. Of N, p, q, E, dp
+and dq, the words above the word count that the length fields give are
+ignored, and a set bit above the stated bit length within the top word makes
+the result undefined.
 
 Results
 ~~~~~~~
 
-Every result has s words and is fully reduced (below N).
+Every result has s words and is fully reduced (below N). Words of the output
+region above the result's s words are left as they were.
 
 =========  =========================================================================
 Job        Inputs and result
@@ -240,23 +246,23 @@ bytes) on eight-byte aligned addresses. A FIXED or WRAP burst, another size or
 an unaligned address is answered with SLVERR on every beat, writes nothing and
 returns zero data. Each beat is checked on its own address:
 
-==========================================  ==================  =====================
-Beat address                                Read                Write
-==========================================  ==================  =====================
-Key slot of the running job                 0, SLVERR           refused, SLVERR
-Other key slot                              0, SLVERR           written, OKAY
-Input words of the running job's I/O slot   data, OKAY          refused, SLVERR
-Other input words and unused words          data, OKAY          written, OKAY
-Output region of an open slot               data, OKAY          refused, SLVERR
-Output region of a closed slot              0, SLVERR           refused, SLVERR
-0x4000 and above                            0, SLVERR           refused, SLVERR
-==========================================  ==================  =====================
+=======================================================================  ==========  ===============
+Beat address                                                             Read        Write
+=======================================================================  ==========  ===============
+Key slot of the running job (an INVALID one included, until its record)  0, SLVERR   refused, SLVERR
+Other key slot                                                           0, SLVERR   written, OKAY
+Input words (0 to 255) of the running job's I/O slot                     data, OKAY  refused, SLVERR
+Other input words and unused words                                       data, OKAY  written, OKAY
+Output region of an open slot                                            data, OKAY  refused, SLVERR
+Output region of a closed slot                                           0, SLVERR   refused, SLVERR
+0x4000 and above                                                         0, SLVERR   refused, SLVERR
+=======================================================================  ==========  ===============
 
-A write beat whose strobes are not all set (all clear included) is not
-written. A beat that has not reached HB when a sweep starts is answered with
-SLVERR: a write beat is not written and a read beat returns zero. A write burst is
-answered with one B response, SLVERR if any beat was refused and OKAY
-otherwise. Bursts are taken one read burst and one write burst at a time, and
+A write beat whose strobes are not all set (all clear included) is refused
+(not written, SLVERR). A beat that has not reached HB when a sweep starts is
+answered with SLVERR: a write beat is not written and a read beat returns
+zero. A write burst is answered with one B response, SLVERR if any beat was
+refused and OKAY otherwise. Bursts are taken one read burst and one write burst at a time, and
 responses carry the burst's ID in order. A double-bit SECDED error on a read
 beat returns zero data with SLVERR for that beat and counts in ECC_UNCORR.
 
