@@ -176,11 +176,11 @@ Gate-level simulation
 ``make gate`` also simulates the netlists of ``make synth-pe`` and ``make
 synth-reduced`` (``1_2_yosys.v``) in Icarus Verilog, from X and without
 timing, with the platform's cell models (``verification.rst``, Gate-level
-check). The mapped PE gives the RTL's outputs on its recorded traffic, and
-reset leaves its control registers known. The mapped reduced top level fails
-the check: control flops of lkb_mmarray and lkb_resid are X right after reset,
-and the AXI4 window's READY outputs go X in the first window write, so no job
-runs. The full-size netlist is not simulated.
+check, which gives the runs and the RTL of each). The mapped PE gives the
+RTL's outputs on its recorded traffic, and reset leaves its control registers
+known. The mapped reduced top level leaves reset with every output and
+control register known and runs a MONTMUL and a MODEXP to the results of the
+reference model. The full-size netlist is not simulated.
 
 Constraints
 -----------

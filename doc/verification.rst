@@ -61,28 +61,29 @@ does not build. A unit test that fails on the unchanged RTL fails
 ``coverage-ci`` instead, so CI still fails.
 
 Longer items stay outside CI, each under a make target of its own.
-``test-datapath-full`` and ``test-top-perf`` give the figures of the results
-table that name them. ``campaign-recovery``, ``detect``,
-``mutants-checkers`` and the tasks of ``make formal`` that ``formal-ci``
-leaves out (lkb_regs, the reachability of lkb_seq, the PE residue lemmas and
-``seq_eqv``) have their last results in their own sections below, with run
-times for the campaign, the detection runs and the proofs. ``make coverage`` at full size has not
-been run, and ``mmarray_smoke_full`` (lkb_mmarray alone at full size) has no
-recorded result.
+``test-datapath-full`` and ``test-top-perf`` give the figures that name them
+in the README's table of measured results and under Measured results.
+``campaign-recovery``, ``detect``, ``mutants-checkers`` and the tasks of
+``make formal`` that ``formal-ci`` leaves out (lkb_regs, the reachability of
+lkb_seq, the PE residue lemmas and ``seq_eqv``) have their last results in
+their own sections below, with run times for the campaign, the detection runs
+and the proofs. ``make coverage`` at full size has not been run, and
+``mmarray_smoke_full`` (lkb_mmarray alone at full size) has no recorded
+result.
 
 CI time
 ~~~~~~~
 
 A cold run is one from a clean clone with an empty ccache and an empty HOME.
-The last one timed whole, before ``coverage-ci`` and ``formal-ci`` joined
-CI, took 33 minutes on eight cores, against 8 minutes 29 seconds (63 minutes
-of CPU time) with a warm cache. Nearly all of the difference is C++
-compilation of the Verilator models. The figures below are CPU times (user
-plus system) of single targets, timed with ``/usr/bin/time`` one or two at a
-time, each with a private, empty ccache. The machine was shared with other
-builds and a layout (load average 20 to 33 on eight cores), so wall-clock
-times were inflated three to four times and are not used, and the CPU times
-are probably somewhat high as well.
+The last one timed whole ran before ``coverage-ci`` and ``formal-ci`` joined
+CI (the README gives its time), and a warm run of that CI took 8 minutes 29
+seconds on eight cores (63 minutes of CPU time). Nearly all of the difference
+between the two is C++ compilation of the Verilator models. The figures below
+are CPU times (user plus system) of single targets, timed with
+``/usr/bin/time`` one or two at a time, each with a private, empty ccache. The
+machine was shared with other builds and a layout (load average 20 to 33 on
+eight cores), so wall-clock times were inflated three to four times and are
+not used, and the CPU times are probably somewhat high as well.
 
 ===================================================  ============  ==================================
 Item                                                 CPU time      How it was found
@@ -170,19 +171,20 @@ Campaign model and sample                                  9 (estimated)
 Total                                                      165 to 185
 =========================================================  ===========
 
-On eight cores that gives 21 to 23 minutes at the very best, and the chain
-of lkb_fadd's synthesis and its sample gives about 13.5 (more if it has grown
-like the PE's), so we expect 23 to 28 minutes, which misses the fifteen we
-aimed at. The largest items are the coverage builds and runs and the mutant
-rows, each of which verilates its unit's testbench again. Without the shared models,
-CI would also build and run the usual reduced top-level model (33
-CPU-minutes above), the datapath model (5) and the smaller unit models, about
-50 CPU-minutes more. On two cores ``make ci`` runs two jobs at a time, and the
-coverage sub-make two more, so the time is about the total over two: 85 to
-95 minutes, under the 120-minute limit with 25 to 35 minutes to spare.
-Without the shared models it would be about 110 to 120. The grouping of the
-C++ should take some minutes off these figures, which were not measured again
-with it. These figures are estimates from the items above. A whole cold ``make ci`` was not timed for this change,
+On eight cores that gives 21 to 23 minutes at the very best, and the chain of
+lkb_fadd's synthesis and its sample gives about 13.5 (more if it has grown
+like the PE's), so we expect 23 to 28 minutes, within the half hour that the
+specification aims at once every unit runs at the top level. The largest items
+are the coverage builds and runs and the mutant rows, each of which verilates
+its unit's testbench again. Without the shared models, CI would also build and
+run the usual reduced top-level model (33 CPU-minutes above), the datapath
+model (5) and the smaller unit models, about 50 CPU-minutes more. On two cores
+``make ci`` runs two jobs at a time, and the coverage sub-make two more, so
+the time is about the total over two: 85 to 95 minutes, under the 120-minute
+limit with 25 to 35 minutes to spare. Without the shared models it would be
+about 110 to 120. The grouping of the C++ should take some minutes off these
+figures, which were not measured again with it. These figures are estimates
+from the items above. A whole cold ``make ci`` was not timed with them,
 because the machine stayed at a load average of 20 to 33 on eight cores
 throughout, and a wall-clock time taken there would not say what CI takes.
 
@@ -339,67 +341,35 @@ Target                         Contents
 Measured results
 ----------------
 
-=========================================  ===============  ==========  ====================
-Figure                                     Measured         Limit       Make target
-=========================================  ===============  ==========  ====================
-2,048-bit multiplication, issue to commit  229 cycles       260         ``test-top``
-1,024-bit multiplication                   127 cycles                   ``test-top``
-4,096-bit multiplication                   683 cycles                   ``test-top``
-2,048-bit multiplication, one PE retired   234 cycles       520         ``test-top-perf``
-RSA-2048 CRT signature, verified,          324,742 cycles   360,000     ``test-top``
-dp and dq blinded by 64 bits
-RSA-4096 CRT signature, blinded            1,178,165        1,450,000   ``test-top-perf``
-                                           cycles
-RSA-2048 CRT signature, one PE retired     335,427 cycles   720,000     ``test-top-perf``
-RSA-4096 CRT signature, one PE retired     1,210,619        2,900,000   ``test-top-perf``
-                                           cycles
-p and q multiplication pair, RSA-2048      214 cycles                   ``test-top-perf``
-p and q multiplication pair, RSA-4096      418 cycles                   ``test-top-perf``
-Retry of one chain of a pair, s = 32       128 cycles       227         ``test-datapath-full``
-Retry of one chain of a pair, s = 64       230 cycles       329         ``test-datapath-full``
-Retry of one chain after a ring buffer,    115 to 129       227         ``test-datapath-full``
-feed, fix bus, result word, tag or ECC     cycles
-alarm, s = 32
-Same, s = 64                               209 to 231       329         ``test-datapath-full``
-                                           cycles
-Retry of both after a full flush, s = 32   143 cycles       227         ``test-datapath-full``
-Retry of both after a full flush, s = 64   235 cycles       329         ``test-datapath-full``
-Stuck-at detection coverage, one PE        99.95% on a      99%         ``detect-pe``
-(run stopped, see below)                   sample of
-                                           57,294 faults
-Stuck-at detection coverage, lkb_fadd      96.15% on a      99%         ``detect-fadd``
-with its downstream checks (run stopped,   sample of
-target missed, see below)                  4,095 faults
-Transient recovery of alarmed RSA-2048     339 of 342       95%         ``campaign-recovery``
-runs, 2,000 flips, earlier RTL (see        (99.1%)
-below)
-lkb_fadd alone, worst slack at 480 MHz     +288.5 ps        0           ``synth-fadd``
-One PE alone, worst slack at 480 MHz       +172.6 ps        0           ``synth-pe``
-Reduced top level, worst slack at 480 MHz  +215.9 ps        0           ``synth-reduced``
-Whole design, worst slack at 480 MHz       +88.7 ps         0           ``synth``
-=========================================  ===============  ==========  ====================
+The README's table of measured results is the one place for every figure
+that the specification limits. It names the make target and the RTL of each
+figure, and says where a figure has not been measured on the current RTL.
+The sections below describe the runs. The top-level tests also print these
+figures, which have no limit of their own:
 
-The held write of lkb_fadd adds one cycle to every operation. The figures of
-``test-top-perf``, ``test-datapath-full`` and ``campaign-recovery`` above
-were measured before it. The run of ``campaign-recovery`` on the final RTL
-did not finish (below).
+=====================================  ==========  =================  ========================
+Figure                                 Measured    Make target        Measured on
+=====================================  ==========  =================  ========================
+1,024-bit multiplication               127 cycles  ``test-top``       current RTL
+4,096-bit multiplication               683 cycles  ``test-top``       current RTL
+p and q multiplication pair, RSA-2048  214 cycles  ``test-top-perf``  RTL before the held write
+p and q multiplication pair, RSA-4096  418 cycles  ``test-top-perf``  RTL before the held write
+=====================================  ==========  =================  ========================
 
 The pair figures are the median distance between the issues of successive
-p and q multiplication pairs; the architecture's estimates are 214 and 418
-cycles. The limit of a retry is the specification's one multiplication plus
-100 cycles (126 + 100 at s = 32, 228 + 100 at s = 64, as that run measured
-them). A retry's cost is the number of cycles the pair needs to commit beyond
-the same pair without the fault, at the worst fault point: ``chainretry`` and
+p and q multiplication pairs, and the architecture's estimates are 214 and
+418 cycles. The limit of a retry is the specification's one multiplication
+plus 100 cycles, with the multiplication as the same run measures it. A
+retry's cost is the number of cycles the pair needs to commit beyond the same
+pair without the fault, at the worst fault point: ``chainretry`` and
 ``chainsrc`` sweep the fault every 8 cycles through both multiplications of a
-pair, on both chains.
+pair, on both chains. In the run of ``test-datapath-full`` that gives the
+README's retry figures, the best fault point of a ring buffer, feed, fix bus,
+result word, tag or ECC alarm cost 115 cycles at s = 32 and 209 at s = 64.
 An alarm that names one chain retries that chain alone. Any other alarm
 flushes both and issues both again, and the two overlap as they did before,
 so a full flush costs about the same as the retry of one chain. At s = 32 the
 ring buffer holds no word, so it has no fault point there.
-
-``synth-fadd`` was run on the current RTL. ``synth`` and ``synth-reduced``
-were run on the RTL before the held write of lkb_fadd.
-``synth-pe`` was run on the current PE RTL.
 
 Recovery campaign
 -----------------
@@ -1596,10 +1566,12 @@ not built yet, or a weakness found by a probe or by reasoning.
   after the CMP, where the program is at its final step, and the slot opens
   with the expected count. The window is one cycle per job, so the recovery
   campaign is unlikely to hit it, and no fault test targets it.
-- ``make synth`` meets 480 MHz at full size with only 88.7 ps to spare
-  before placement, on the path from the retirement mask to the AXI4 window
-  (``doc/synthesis.rst``). The PE's slack moves by about 200 ps between runs
-  of nearly the same RTL, so the margin is not reliable.
+- Before placement, three groups of paths outside the PE have less margin
+  than the PE's layout lost to wires, the clock tree and hold repair, and the
+  top level is not laid out to show what its own wires cost
+  (``doc/synthesis.rst``, Known issues). The PE's slack moves by about 200 ps
+  between runs of nearly the same RTL, so the margin of one run is not
+  reliable.
 - One PE synthesizes to about 62,000 cells (62,014 with the PE-local
   checks, ``make synth-pe``), so the 32 PEs are about 2 million cells
   against the architecture's estimate of about 300,000 for the whole array.
@@ -1610,8 +1582,9 @@ not built yet, or a weakness found by a probe or by reasoning.
   on the PE before its local checks were added, and its result is given
   there. The top level is not laid out, and hold is checked only in the PE's
   layout.
-- ``make synth`` at full size has not been run on the merged RTL, so its
-  figures are those of the RTL before this change.
+- ``make synth`` at full size has not been run on the current RTL. Its
+  figures are of the RTL before the reset additions, the scheduler state copy
+  and the progress limit.
 - The first A row of an operation arrives in exactly the cycle its first pass
   start is decoded. A longer read latency than ``LKB_RD_LAT`` = 3 would need a
   later first round, or raises ``ARR_CTL``.
@@ -1696,13 +1669,12 @@ not built yet, or a weakness found by a probe or by reasoning.
   flip of lkb_mmsched's state to its unused code, and a clash of two pending
   lkb_fadd writes. The functional holes marked "Missing test" under Coverage
   have no test either.
-- A cold ``make ci`` is estimated at about 23 to 28 minutes on eight cores,
-  more than the fifteen aimed at. A whole run with a partly filled ccache took
-  165 CPU-minutes, so on two cores a cold run may come close to the
-  120-minute limit (see "CI time"). The largest items are the builds and runs
-  of ``coverage-ci`` and the 30 drawn mutant rows, each of which verilates its
-  unit's testbench again. A whole cold run has not been timed since
-  ``coverage-ci`` and ``formal-ci`` joined CI.
+- A whole cold ``make ci`` has not been timed since ``coverage-ci`` and
+  ``formal-ci`` joined CI. The estimate from its parts is within the half
+  hour aimed at on eight cores, but a cold run on two cores may come close to
+  the 120-minute limit (see "CI time"). The largest items are the builds and
+  runs of ``coverage-ci`` and the 30 drawn mutant rows, each of which
+  verilates its unit's testbench again.
 - Design review rows without a test: 11 (no layout times the SRAM path,
   because only one PE is laid out), C8 (the 4,095-cycle fallback for a
   dropped operation that never ends, by reasoning) and L4 of the review of

@@ -124,7 +124,7 @@ the last column. The limits are the specification's, and
 | Layout of one PE: routed, no DRC violation, no negative setup or hold slack | not routed; after global routing, setup -8.1 ps at WC on one input path (478 MHz) and hold +14.6 ps at BC; detailed routing stopped after its first iteration with 9,541 violations | routed, clean | `make pnr` | current PE before the reset of `n_acc_reg` |
 | Netlist of one PE from X against the RTL, four datapath tests | same outputs on every compared cycle | same | `make gate-pe` | RTL before the PE-local checks and the reset of `n_acc_reg` |
 | Netlist of the reduced top level from X: known control outputs after reset, one MONTMUL and one MODEXP against the reference model | passes, no X on an output or a known flop in 6,208 cycles | passes | `make gate-top` | current RTL |
-| Cold CI run from a clean clone, eight cores | 33 minutes | 30 minutes (aim) | `make ci` | current RTL |
+| Cold CI run from a clean clone, eight cores | 33 minutes | 30 minutes (aim) | `make ci` | CI before `coverage-ci` and `formal-ci` joined it, not timed since |
 
 The RTL before the held write of lkb_fadd also lacks the PE-local checks, the
 retirement rule, the mask copies and the chain bit of forwarded words, and
@@ -153,8 +153,8 @@ items are these:
   of paths outside the PE have less margin before placement than the PE's
   layout lost to wires and the clock tree. `make gate-pe` has not been run
   since the last reset added to the PE.
-- A cold `make ci` is estimated at 23 to 28 minutes on eight cores, over the
-  fifteen aimed at.
+- A cold `make ci` has not been timed since `coverage-ci` and `formal-ci`
+  joined CI. `doc/verification.rst` (CI time) estimates it from its parts.
 - A flip of lkb_seq's step state or checkpoint in the cycle of an issue or
   commit ends the job in FAULT or VERIFY (nothing is released) instead of
   recovering, and one such case ends only at the progress limit.
