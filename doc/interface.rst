@@ -63,7 +63,8 @@ have all four strobes set. A write with a partial strobe,
 a write to a read-only register, and any access to an unmapped offset are
 answered with SLVERR, change nothing, and a read of them returns zero.
 A register write takes effect as its response is offered (BVALID). The
-exception is a zeroize, which shows in STATUS and FLUSH from the cycle after.
+exception is CTRL.ZEROIZE, whose sweep and flush show in STATUS and FLUSH
+from the next cycle, and STATUS.OUT_OPEN clears one cycle after that.
 The register header ``sw/lkb_pka_regs.h`` gives the offsets, fields and codes
 of this page and the host bank map as C macros, and ``make test-regmap``
 checks it against this page, the RTL's defines and the registers on the bus.
