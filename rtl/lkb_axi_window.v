@@ -90,6 +90,7 @@ module lkb_axi_window (
   reg  [            7:0] wr_drain_reg;
   reg  [            7:0] wr_drain_next;
   reg                    wr_bad_reg;
+  reg                    wr_swept_reg;
   reg                    wr_err_reg;
   reg                    wr_err_next;
   reg                    bvalid_reg;
@@ -106,6 +107,7 @@ module lkb_axi_window (
   reg  [            7:0] rd_left_reg;
   reg  [            7:0] rd_left_next;
   reg                    rd_bad_reg;
+  reg                    rd_swept_reg;
   reg  [   RF_DEPTH_W:0] rd_credit_reg;
   reg  [   RF_DEPTH_W:0] rd_credit_next;
 
@@ -209,8 +211,8 @@ module lkb_axi_window (
   assign wr_partial = (wf_strb != 8'hFF);
   assign wr_own_key = seq_busy && wr_key && (wr_row_reg[ROW_KSLOT] == seq_kslot);
   assign wr_own_input = seq_busy && wr_input && (wr_row_reg[ROW_IOSLOT+:2] == seq_ioslot);
-  assign wr_refused = wr_bad_reg || sweep_active || wr_oor || wr_output || wr_partial || wr_own_key
-      || wr_own_input;
+  assign wr_refused = wr_bad_reg || wr_swept_reg || sweep_active || wr_oor || wr_output ||
+      wr_partial || wr_own_key || wr_own_input;
   assign wr_want = wr_active_reg && !wf_empty && !wr_refused;
   assign wr_drain = wr_active_reg && !wf_empty && (wr_refused || grant_write);
   assign wr_last_beat = (wr_drain_reg == 8'd0);
@@ -220,7 +222,7 @@ module lkb_axi_window (
   assign rd_key = !rd_oor && !rd_row_reg[ROW_IO];
   assign rd_output = !rd_oor && rd_row_reg[ROW_IO] && (rd_row_reg[ROW_REGION+:2] == REGION_OUTPUT);
   assign rd_closed = rd_output && !out_open[rd_row_reg[ROW_IOSLOT+:2]];
-  assign rd_refused = rd_bad_reg || sweep_active || rd_oor || rd_key || rd_closed;
+  assign rd_refused = rd_bad_reg || rd_swept_reg || sweep_active || rd_oor || rd_key || rd_closed;
   assign rd_room = (rd_credit_reg != RF_DEPTH);
   assign rd_want = rd_active_reg && rd_room && !rd_refused;
   assign rd_issue_mem = grant_read;
@@ -363,6 +365,21 @@ module lkb_axi_window (
       hold_reg       <= host_req && !host_gnt;
       hold_write_reg <= sel_write;
       if (host_req && host_gnt) last_write_reg <= sel_write;
+    end
+  end
+
+  // A burst that meets a sweep is refused to its last beat. Its beats can still be
+  // outside the window when the sweep ends (W held back by the master, or R waiting
+  // for RREADY), and without the flag they would reach the swept HB.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_swept_reg <= 1'b0;
+      rd_swept_reg <= 1'b0;
+    end else begin
+      if (aw_fire) wr_swept_reg <= 1'b0;
+      else if (sweep_active && wr_active_reg) wr_swept_reg <= 1'b1;
+      if (ar_fire) rd_swept_reg <= 1'b0;
+      else if (sweep_active && rd_active_reg) rd_swept_reg <= 1'b1;
     end
   end
 

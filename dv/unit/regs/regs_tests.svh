@@ -597,6 +597,147 @@ task automatic test_sweep_mid_read();
   foreach (exp_mem[i]) exp_mem[i] = hb.mem[i];
 endtask
 
+// A write burst that meets a sweep is refused to its last beat, also for the beats
+// that the master sends after the sweep, and the next burst is written again
+task automatic test_sweep_mid_write();
+  int sent = 0;
+  bit b_seen = 0;
+  $display("test: sweep in the middle of a write burst");
+  set_busy(0, 0, 0);
+  preload(1024 + 192, 4);
+  @(negedge clk);
+  axi.awvalid = 1;
+  axi.awid = 4'h3;
+  axi.awaddr = 16'h2600;
+  axi.awlen = 8'd3;
+  axi.awsize = 3;
+  axi.awburst = 2'b01;
+  axi.wvalid = 0;
+  axi.bready = 0;
+  #3;
+  while (!axi.awready) begin
+    @(negedge clk);
+    #3;
+  end
+  @(negedge clk);
+  axi.awvalid = 0;
+
+  // One beat before the sweep
+  axi.wvalid = 1;
+  axi.wdata = {$urandom, $urandom};
+  axi.wstrb = 8'hFF;
+  axi.wlast = 0;
+  #3;
+  while (!axi.wready) begin
+    @(negedge clk);
+    #3;
+  end
+  @(negedge clk);
+  axi.wvalid = 0;
+  sent = 1;
+
+  // The rest are offered during the sweep and taken after it
+  sweep_on();
+  hb.zero();
+  foreach (exp_mem[i]) exp_mem[i] = 0;
+  cycles(3);
+  axi.wvalid = 1;
+  axi.wdata = {$urandom, $urandom};
+  axi.wlast = 0;
+  fork
+    begin
+      cycles(40);
+      sweep_off();
+    end
+    while (sent < 4) begin
+      #3;
+      check(!(axi.wready && eif.sweep_busy), "W beat taken during the sweep");
+      if (axi.wready) begin
+        sent++;
+        @(negedge clk);
+        axi.wdata = {$urandom, $urandom};
+        axi.wlast = (sent == 3);
+        axi.wvalid = (sent < 4);
+      end else begin
+        @(negedge clk);
+      end
+    end
+  join
+  axi.bready = 1;
+  for (int guard = 0; guard < 100 && !b_seen; guard++) begin
+    #3;
+    if (axi.bvalid) begin
+      b_seen = 1;
+      check(axi.bresp == SLVERR && axi.bid == 4'h3, $sformatf(
+            "burst across the sweep answered %0d, SLVERR expected", axi.bresp));
+    end
+    @(negedge clk);
+  end
+  axi.bready = 0;
+  check(b_seen, "no B response for the burst across the sweep");
+  compare_memory("write burst across the sweep");
+
+  // The flag goes with the next burst
+  window_write(4'h4, 16'h2600, 4);
+  compare_memory("write burst after the sweep");
+endtask
+
+// A read burst whose beats wait for RREADY over a whole sweep returns SLVERR and zero
+// on every beat that was not issued before the sweep
+task automatic test_sweep_read_stalled();
+  bit [63:0] preloaded[16];
+  bit [63:0] data[$];
+  bit [1:0] resp[$];
+  int first_error = -1;
+  int bad = 0;
+  $display("test: sweep under a read burst that waits for RREADY");
+  set_busy(0, 0, 0);
+  preload(1024 + 192, 16);
+  for (int i = 0; i < 16; i++) preloaded[i] = exp_mem[1024+192+i];
+  @(negedge clk);
+  axi.arvalid = 1;
+  axi.arid = 4'h5;
+  axi.araddr = 16'h2600;
+  axi.arlen = 8'd15;
+  axi.arsize = 3;
+  axi.arburst = 2'b01;
+  axi.rready = 0;
+  #3;
+  while (!axi.arready) begin
+    @(negedge clk);
+    #3;
+  end
+  @(negedge clk);
+  axi.arvalid = 0;
+  cycles(40);
+  sweep_on();
+  hb.zero();
+  foreach (exp_mem[i]) exp_mem[i] = 0;
+  cycles(40);
+  sweep_off();
+  cycles(3);
+  axi.rready = 1;
+  while (data.size() < 16) begin
+    #3;
+    if (axi.rvalid) begin
+      data.push_back(axi.rdata);
+      resp.push_back(axi.rresp);
+    end
+    @(negedge clk);
+  end
+  axi.rready = 0;
+  foreach (data[beat]) begin
+    if (resp[beat] == OKAY) begin
+      if (first_error >= 0 || data[beat] != preloaded[beat]) bad++;
+    end else begin
+      if (first_error < 0) first_error = beat;
+      if (resp[beat] != SLVERR || data[beat] != 0) bad++;
+    end
+  end
+  check(first_error > 0 && first_error <= 8, $sformatf("first SLVERR beat %0d", first_error));
+  check(bad == 0, $sformatf("%0d beats wrong around the sweep with RREADY low", bad));
+endtask
+
 // Reset in the middle of bursts and register traffic
 task automatic test_reset_mid_traffic();
   int resets_before;
@@ -778,6 +919,8 @@ task automatic run_tests();
   test_bursts(40);
   test_throughput();
   test_sweep_mid_read();
+  test_sweep_mid_write();
+  test_sweep_read_stalled();
   test_axil_overlap();
   test_axi_early_wdata();
   test_reset_mid_traffic();
