@@ -77,6 +77,7 @@ module lkb_regs #(
     input  wire [  `LKB_STAT_W-1:0] cpl_status,
     input  wire [   `LKB_CYC_W-1:0] cpl_cycles,
     input  wire                     seq_busy,
+    input  wire                     seq_cancels,
     input  wire [ `LKB_KSLOT_W-1:0] seq_kslot,
     input  wire [`LKB_IOSLOT_W-1:0] seq_ioslot,
     input  wire                     slot_open,
@@ -424,10 +425,11 @@ module lkb_regs #(
       if (wr_go && wr_thresh) abort_thresh_reg <= wr_data[7:0];
       if (wr_go && wr_elog_sel) elog_sel_reg <= wr_data[3:0];
 
-      // A cancel in the same cycle as a clear wins
+      // A cancel in the same cycle as a clear wins. RUNNING means that a CANCEL record
+      // follows, so a job that ends in this cycle or keeps its abort status is left out.
       if (cancel) begin
         flush_discarded_reg <= jq_level;
-        flush_running_reg   <= seq_busy;
+        flush_running_reg   <= seq_cancels;
         flush_valid_reg     <= 1'b1;
       end else if (wr_go && wr_flush && wr_data[31]) begin
         flush_discarded_reg <= 4'd0;

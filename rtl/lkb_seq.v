@@ -24,6 +24,7 @@ module lkb_seq #(
     output wire [  `LKB_STAT_W-1:0] cpl_status,
     output wire [   `LKB_CYC_W-1:0] cpl_cycles,
     output wire                     busy,
+    output wire                     stop_cancels,
     output wire [   `LKB_TAG_W-1:0] cur_tag,
     output wire [ `LKB_KSLOT_W-1:0] kslot,
     output wire [`LKB_IOSLOT_W-1:0] ioslot,
@@ -403,6 +404,11 @@ module lkb_seq #(
   ) ? S_DONE : 7'd0;
   wire state_fixable = (state_fixed != 7'd0);
 
+  // A stop ends every state but these two, and ends it with CANCEL unless an abort
+  // was decided
+  wire stop_ends = (state_reg != S_IDLE) && (state_reg != S_DONE);
+  wire abort_held = (status_held == `LKB_STAT_FAULT) || (status_held == `LKB_STAT_VERIFY);
+
   // States that take a retry or an abort from lkb_fmgr
   wire job_live = running || (state_reg == S_HALT) || halt_near || (!state_ok && !state_fixable);
 
@@ -652,12 +658,13 @@ module lkb_seq #(
     end
 
     // Stop wins over everything. An abort that reaches the lock threshold comes
-    // with the stop, and the job still reports its abort status; the sweep that
-    // follows clears the output slot.
-    if (stop && (state_reg != S_IDLE) && (state_reg != S_DONE)) begin
+    // with the stop, and a job whose abort was decided earlier is still clearing its
+    // slot. Both keep their abort status, because lkb_fmgr has counted the abort, and
+    // the sweep that follows clears the output slot.
+    if (stop && stop_ends) begin
       state_next = S_DONE;
       if (op_abort) status_next = vfail_held ? `LKB_STAT_VERIFY : `LKB_STAT_FAULT;
-      else status_next = `LKB_STAT_CANCEL;
+      else if (!abort_held) status_next = `LKB_STAT_CANCEL;
     end
   end
 
@@ -824,6 +831,7 @@ module lkb_seq #(
   assign slot_close = take;
   assign slot_index = (state_reg == S_IDLE) ? job_desc[`LKB_JOB_IOSLOT] : ioslot_held;
   assign busy = (state_reg != S_IDLE);
+  assign stop_cancels = stop_ends && !op_abort && !abort_held;
   assign cur_tag = tag_held;
   assign kslot = kslot_held;
   assign ioslot = ioslot_held;

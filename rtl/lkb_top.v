@@ -76,6 +76,7 @@ module lkb_top #(
   wire [     `LKB_STAT_W-1:0] cpl_status;
   wire [      `LKB_CYC_W-1:0] cpl_cycles;
   wire                        seq_busy;
+  wire                        seq_cancels;
   wire [      `LKB_TAG_W-1:0] seq_tag;
   wire [    `LKB_KSLOT_W-1:0] seq_kslot;
   wire [   `LKB_IOSLOT_W-1:0] seq_ioslot;
@@ -300,6 +301,7 @@ module lkb_top #(
       .cpl_status      (cpl_status),
       .cpl_cycles      (cpl_cycles),
       .seq_busy        (seq_busy),
+      .seq_cancels     (seq_cancels),
       .seq_kslot       (seq_kslot),
       .seq_ioslot      (seq_ioslot),
       .slot_open       (slot_open),
@@ -382,6 +384,7 @@ module lkb_top #(
       .cpl_status   (cpl_status),
       .cpl_cycles   (cpl_cycles),
       .busy         (seq_busy),
+      .stop_cancels (seq_cancels),
       .cur_tag      (seq_tag),
       .kslot        (seq_kslot),
       .ioslot       (seq_ioslot),

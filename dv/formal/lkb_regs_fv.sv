@@ -153,6 +153,7 @@ module lkb_regs_fv (
       .cpl_status      (cpl_status),
       .cpl_cycles      (cpl_cycles),
       .seq_busy        (seq_busy),
+      .seq_cancels     (seq_busy && !cpl_valid),
       .seq_kslot       (seq_kslot),
       .seq_ioslot      (seq_ioslot),
       .slot_open       (slot_open),

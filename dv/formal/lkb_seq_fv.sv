@@ -96,6 +96,7 @@ module lkb_seq_fv (
       .cpl_status   (cpl_status),
       .cpl_cycles   (),
       .busy         (),
+      .stop_cancels (),
       .cur_tag      (),
       .kslot        (),
       .ioslot       (),

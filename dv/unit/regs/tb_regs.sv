@@ -86,6 +86,7 @@ module tb_regs;
       .cpl_status      (eif.cpl_status),
       .cpl_cycles      (eif.cpl_cycles),
       .seq_busy        (eif.seq_busy),
+      .seq_cancels     (eif.seq_busy && !eif.cpl_valid),
       .seq_kslot       (eif.seq_kslot),
       .seq_ioslot      (eif.seq_ioslot),
       .slot_open       (eif.slot_open),
@@ -332,10 +333,10 @@ module tb_regs;
     @(negedge clk);
     eif.cancel = 1;
     model.flush_discarded = 4'(st.jobs.size());
-    model.flush_running = st.busy;
+    model.flush_running = st.busy && !eif.cpl_valid;
     model.flush_valid = 1;
     st.jobs.delete();
-    if (st.busy) seq.stop_job = 1;
+    if (model.flush_running) seq.stop_job = 1;
     @(negedge clk);
     eif.cancel = 0;
     run_sweep();

@@ -20,6 +20,7 @@ interface seq_if;
   logic [  `LKB_STAT_W-1:0] cpl_status;
   logic [   `LKB_CYC_W-1:0] cpl_cycles;
   logic                     busy;
+  logic                     stop_cancels;
   logic [   `LKB_TAG_W-1:0] cur_tag;
   logic [ `LKB_KSLOT_W-1:0] kslot;
   logic [`LKB_IOSLOT_W-1:0] ioslot;
@@ -99,6 +100,8 @@ class Scenario;
   int corrupt_at = -1;
   bit corrupt_out = 0;
   int stop_at = -1;
+  // stop this many cycles after the abort (0: with the abort, as a lock does)
+  int stop_after_abort = -1;
   int force_at = -1;
   int force_kind = 0;
   // the flip waits for two operations in flight
@@ -309,6 +312,8 @@ class SeqEnv;
   int abort_at_cycle;
   int stop_from;
   int stop_until;
+  bit stop_seen;
+  bit stop_cancelled;
   int sweep_until;
   int seq_alarms;
   int alarm_streak;
@@ -764,6 +769,12 @@ class SeqEnv;
         vif.op_abort = 1;
         job_aborted = 1;
         q.delete();
+        if (sc.stop_after_abort >= 0) begin
+          stop_from   = cycle + sc.stop_after_abort;
+          stop_until  = stop_from + 3;
+          sweep_until = stop_from + 30;
+          vif.stop    = (sc.stop_after_abort == 0);
+        end
       end else if (sc.again_at >= 0 && again_done == 0 && q.size() == 2 &&
                    f.index >= sc.again_at) begin
         // retry of this chain alone, the other operation stays in flight
@@ -1066,6 +1077,8 @@ class SeqEnv;
     abort_at_cycle = -1;
     stop_from = -1;
     stop_until = -1;
+    stop_seen = 0;
+    stop_cancelled = 0;
     clr_seen = 0;
     timed = sc.timed;
     start = cycle;
@@ -1086,6 +1099,11 @@ class SeqEnv;
       end else if (taken && vif.busy && !sc.identity_lost) begin
         if (int'(vif.cur_tag) != tag || int'(vif.ioslot) != ioslot || int'(vif.kslot) != kslot)
           err("job identity not held while busy");
+      end
+      // The first cycle of a stop says whether a CANCEL record follows
+      if (vif.stop && !stop_seen) begin
+        stop_seen = 1;
+        stop_cancelled = vif.stop_cancels;
       end
       if (sc.stop_at >= 0 && ops_issued == sc.stop_at + 1 && stop_from < 0) begin
         stop_from   = cycle + 1;
@@ -1125,7 +1143,8 @@ class SeqEnv;
       $display("  issue gap after a commit: at most %0d ready cycles", max_gap);
     end else begin
       if (slot_open_seen) err("slot opened on a failed job");
-      if (sc.expect_status != `LKB_STAT_CANCEL) begin
+      // A stop leaves the output region to the sweep
+      if (sc.expect_status != `LKB_STAT_CANCEL && !stop_seen) begin
         if (clr_seen != 1) err($sformatf("%0d output clears, expected 1", clr_seen));
         if (clr_row_seen * 2 != io_base + 256 || clr_rows_seen * 2 < 128)
           err("clear covers the wrong region");
@@ -1136,6 +1155,8 @@ class SeqEnv;
         end
       end
     end
+    if (stop_seen && stop_cancelled != (got_status == `LKB_STAT_CANCEL))
+      err($sformatf("stop_cancels %0d at the stop, record status %0d", stop_cancelled, got_status));
     if (sc.expect_no_ops && ops_issued != 0) err("operations issued for an invalid job");
     if (got_status == `LKB_STAT_OK && c.op != `LKB_JOB_MONTMUL && acc_ops == 0)
       err("no operation ran with an accumulator in place");
@@ -1187,6 +1208,7 @@ module tb_seq;
       .cpl_status   (vif.cpl_status),
       .cpl_cycles   (vif.cpl_cycles),
       .busy         (vif.busy),
+      .stop_cancels (vif.stop_cancels),
       .cur_tag      (vif.cur_tag),
       .kslot        (vif.kslot),
       .ioslot       (vif.ioslot),
@@ -1476,6 +1498,7 @@ module tb_seq;
     Scenario sc;
     SeqCase bad;
     int tag = 1;
+    int stop_delays[] = '{0, 1, 2, 20, 64, 65, 66, 67, 68};
 
     load_cases(cases);
     env = new(vif);
@@ -1552,6 +1575,18 @@ module tb_seq;
     sc.stop_at = 40;
     sc.expect_status = `LKB_STAT_CANCEL;
     env.run_job(find("modexp_8w"), sc, tag++);
+    env.run_job(find("montmul_8w"), plain(), tag++);
+
+    // A stop that meets a decided abort keeps the abort status: with the abort (a
+    // lock), in the output clear, and while the clear runs
+    foreach (stop_delays[i]) begin
+      sc = plain();
+      sc.label = $sformatf("abort-stop+%0d", stop_delays[i]);
+      sc.abort_at = 60;
+      sc.stop_after_abort = stop_delays[i];
+      sc.expect_status = `LKB_STAT_FAULT;
+      env.run_job(find("modexp_3w_emax"), sc, tag++);
+    end
     env.run_job(find("montmul_8w"), plain(), tag++);
 
     // Sequencer upsets: duplicated counter, window decoder, state code
