@@ -44,6 +44,13 @@ module lkb_fadd_chk (
   assign issue_opc = op_desc[`LKB_OP_CODE];
   assign issue_vector = (issue_opc >= `LKB_OP_ADD) && (issue_opc <= `LKB_OP_POW2);
 
+  // Previous cycle out of reset
+  logic past_valid;
+  always_ff @(posedge clk) begin
+    if (!rst_n) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
+  end
+
   // Open result stream and cycles since a flush while not idle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -99,7 +106,7 @@ module lkb_fadd_chk (
 
   // Flags hold from done until the next operation runs
   a_flags_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) state == ST_IDLE && $past(
       state
   ) == ST_IDLE |-> $stable(
       {flag_lt, flag_eq, flag_neg}
@@ -107,7 +114,7 @@ module lkb_fadd_chk (
 
   // The prediction inputs of lkb_resid hold from done until the next operation
   a_high_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) state == ST_IDLE && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) state == ST_IDLE && $past(
       state
   ) == ST_IDLE |-> $stable(
       {vec_high, vec_branch}

@@ -31,16 +31,23 @@ module lkb_fadd_hold_chk (
                         (main_wr_row == check_wr_row) && (main_wr_data == check_wr_data) &&
                         (main_wr_side == check_wr_side);
 
+  // Previous cycle out of reset
+  logic past_valid;
+  always_ff @(posedge clk) begin
+    if (!rst_n) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
+  end
+
   // A write reaches lkb_opmem only in the cycle after both copies emitted it
   // alike, and exactly as they emitted it
   a_write_after_compare :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_req |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) wr_req |-> $past(
       copies_agree
   ) && !$past(
       flush
   ));
   a_write_as_compared :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_req |-> wr_bank == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) wr_req |-> wr_bank == $past(
       check_wr_bank
   ) && wr_row == $past(
       check_wr_row
@@ -52,7 +59,11 @@ module lkb_fadd_hold_chk (
 
   // done is held with the writes, one cycle behind the copies
   a_done_held :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(flush) |-> done == $past(main_done));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !$past(
+      flush
+  ) |-> done == $past(
+      main_done
+  ));
 
 endmodule
 

@@ -57,6 +57,13 @@ module lkb_fmgr_chk #(
 
   assign all_idle = arr_idle && fadd_idle && resid_idle;
 
+  // Previous cycle out of reset
+  logic past_valid;
+  always_ff @(posedge clk) begin
+    if (!rst_n) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
+  end
+
   always_comb begin
     alarm_chain = 2'b00;
     if (arr_alarm_valid) alarm_chain[arr_alarm_chain] = 1'b1;
@@ -118,7 +125,7 @@ module lkb_fmgr_chk #(
 
   // A retry of one chain goes without a flush and retires no PE
   a_retry_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       retry_one |-> op_retry && !dp_flush && !$changed(
       retired_mask
   ));
@@ -131,10 +138,16 @@ module lkb_fmgr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) retired_mask != {NUM_PE{1'b1}});
 
   a_retire_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(retired_mask) |-> $past(all_idle));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $changed(
+      retired_mask
+  ) |-> $past(
+      all_idle
+  ));
 
   a_retire_with_retry :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(retired_mask) |-> op_retry);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $changed(
+      retired_mask
+  ) |-> op_retry);
 
   // Flush
   a_flush_time :
@@ -142,28 +155,30 @@ module lkb_fmgr_chk #(
 
   // Escalation
   a_lock_sticky :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(locked) |-> locked);
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $past(locked) |-> locked);
 
   a_lock_pulses :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $rose(
       locked
   ) |-> op_abort && sweep_req && seq_stop && cancel);
 
   a_locked_quiet :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $past(
       locked
   ) |-> !op_commit && !op_retry && !op_abort);
 
   a_zeroize_pulses :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $past(
       zeroize_cmd
   ) |-> dp_flush && sweep_req && seq_stop && cancel && !op_retry);
 
   a_abort_count_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_count >= $past(abort_count));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) abort_count >= $past(
+      abort_count
+  ));
 
   a_abort_counted :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       op_abort |-> abort_count == 8'hFF || abort_count == $past(
       abort_count
   ) + 8'd1);

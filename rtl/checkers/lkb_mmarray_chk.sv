@@ -61,6 +61,13 @@ module lkb_mmarray_chk #(
   wire run_any = |sched_running;
   wire busy_any = run_any || (|sched_waiting);
 
+  // Previous cycle out of reset
+  reg  past_valid;
+  always @(posedge clk) begin
+    if (!rst_n) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
+  end
+
   // Issue only while ready and only for a chain with no operation in flight. With no active PE
   // the array starts no pass and sends no result word.
   a_issue_ready :
@@ -141,7 +148,7 @@ module lkb_mmarray_chk #(
           mask[s] && op_valid[s+1] && ((^out_b) != op_b_par[s+1])
       ) |-> by_err_op[s]);
       a_bypass_quiet :
-      assert property (@(posedge clk) disable iff (!rst_n) $past(
+      assert property (@(posedge clk) disable iff (!rst_n || !past_valid) $past(
           !mask[s]
       ) |-> !by_err_link[s] && !by_err_op[s]);
     end
@@ -173,13 +180,13 @@ module lkb_mmarray_chk #(
   a_stream_opens :
   assert property (@(posedge clk) disable iff (!rst_n) res_valid && !res_open_reg |-> res_first);
   a_q_running :
-  assert property (@(posedge clk) disable iff (!rst_n) q_valid |-> (q_chain ? $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) q_valid |-> (q_chain ? $past(
       sched_running[1]
   ) : $past(
       sched_running[0]
   )));
   a_qf_running :
-  assert property (@(posedge clk) disable iff (!rst_n) qf_valid |-> (qf_chain ? $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) qf_valid |-> (qf_chain ? $past(
       sched_running[1]
   ) : $past(
       sched_running[0]
@@ -256,7 +263,7 @@ module lkb_mmarray_chk #(
 
   // Every alarm belongs to an operation in flight
   a_alarm_run :
-  assert property (@(posedge clk) disable iff (!rst_n) alarm_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) alarm_valid |-> $past(
       busy_any
   ) || $past(
       op_issue

@@ -22,6 +22,13 @@ module lkb_mmsched_chk (
     input wire [ 8:0] free_in
 );
 
+  // Previous cycle out of reset
+  logic past_valid;
+  always_ff @(posedge clk) begin
+    if (!rst_n) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
+  end
+
   // Operand queues stay within their four rows
   a_fifo_depth :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -40,7 +47,7 @@ module lkb_mmsched_chk (
 
   // The release count only falls while no pass starts
   a_free_falls :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid) !$past(
       fire
   ) && $past(
       free_in

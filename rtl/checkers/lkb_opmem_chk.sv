@@ -67,6 +67,13 @@ module lkb_opmem_chk (
 
   assign alarm_detail = alarm[`LKB_AL_DETAIL];
 
+  // Cycles out of reset, one bit per cycle back
+  logic [LAT-1:0] past_valid;
+  always_ff @(posedge clk) begin
+    if (!rst_n) past_valid <= '0;
+    else past_valid <= {past_valid[LAT-2:0], 1'b1};
+  end
+
   function automatic string namer_text(logic [NUM_NAMERS-1:0] names);
     string text;
     string port_names[NUM_NAMERS] = '{
@@ -137,7 +144,8 @@ module lkb_opmem_chk (
       ));
 
       a_read_origin :
-      assert property (@(posedge clk) disable iff (!rst_n) rd_valid[port] |-> $past(
+      assert property (@(posedge clk) disable iff (!rst_n || !past_valid[0])
+          rd_valid[port] |-> past_valid[LAT-1] && $past(
           rd_req[port] && !sweep_busy, LAT
       ));
     end
@@ -158,7 +166,8 @@ module lkb_opmem_chk (
   assert property (@(posedge clk) disable iff (!rst_n) host_gnt && !host_we |-> ##LAT host_rvalid);
 
   a_host_origin :
-  assert property (@(posedge clk) disable iff (!rst_n) host_rvalid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid[0])
+      host_rvalid |-> past_valid[LAT-1] && $past(
       host_gnt && !host_we, LAT
   ));
 
@@ -178,7 +187,7 @@ module lkb_opmem_chk (
   assert property (@(posedge clk) $rose(rst_n) |-> sweep_busy);
 
   a_sweep_length :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid[0]) $fell(
       sweep_busy
   ) |-> sweep_cycles == `LKB_BANK_ROWS);
 
@@ -192,22 +201,20 @@ module lkb_opmem_chk (
       alarm_detail[14:12] < BANK_W'(NUM_BANKS));
 
   a_corr_count_rises :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> ecc_corr_count >= $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid[0]) ecc_corr_count >= $past(
       ecc_corr_count
   ));
 
   a_uncorr_count_rises :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
-      rst_n
-  ) |-> ecc_uncorr_count >= $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid[0]) ecc_uncorr_count >= $past(
       ecc_uncorr_count
   ));
 
   // Every engine write request has its stored residue one cycle later
   a_write_residue :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_res_valid == $past(wr_req));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid[0]) wr_res_valid == $past(
+      wr_req
+  ));
 
 endmodule
 

@@ -35,6 +35,13 @@ module lkb_resid_chk (
 
   int flush_wait;
 
+  // Cycles out of reset, one bit per cycle back
+  logic [1:0] past_valid;
+  always_ff @(posedge clk) begin
+    if (!rst_n) past_valid <= '0;
+    else past_valid <= {past_valid[0], 1'b1};
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) flush_wait <= 0;
     else if (flush) flush_wait <= 1;
@@ -49,7 +56,10 @@ module lkb_resid_chk (
       fadd_chain, 2
   ));
   a_end_has_done :
-  assert property (@(posedge clk) disable iff (!rst_n) op_end |-> $past(fadd_done, 2));
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid[0])
+      op_end |-> past_valid[1] && $past(
+      fadd_done, 2
+  ));
 
   // An end check is never taken on a left side that is still settling
   a_end_settled :
@@ -71,7 +81,7 @@ module lkb_resid_chk (
 
   // Tags are invalid after a clear and during the sweep
   a_tags_cleared :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid[0]) $past(
       tags_clear || sweep_busy
   ) |-> tag_valid == '0);
 
@@ -82,9 +92,9 @@ module lkb_resid_chk (
 
   // Context residues change only two cycles after an issue
   a_ctx_timing :
-  assert property (@(posedge clk) disable iff (!rst_n) !$stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid[0]) !$stable(
       {ctx_res_b, ctx_res_nt}
-  ) |-> $past(
+  ) |-> past_valid[1] && $past(
       op_issue, 2
   ));
 

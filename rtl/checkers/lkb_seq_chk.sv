@@ -64,6 +64,13 @@ module lkb_seq_chk (
   wire [`LKB_BANK_W-1:0] op_bank_d = op_dst[`LKB_OPND_BANK];
   wire is_array = (code == `LKB_OP_MM) || (code == `LKB_OP_PROD) || (code == `LKB_OP_PRODNT);
 
+  // Previous cycle out of reset
+  logic past_valid;
+  always_ff @(posedge clk) begin
+    if (!rst_n) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
+  end
+
   // Opcode and chain of the operations in flight, oldest first
   reg first_mm_reg;
   reg first_chain_reg;
@@ -153,7 +160,7 @@ module lkb_seq_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_open |=> cpl_valid && (cpl_status == `LKB_STAT_OK));
   a_ok_after_open :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !past_valid)
       cpl_valid && (cpl_status == `LKB_STAT_OK) |-> $past(
       slot_open
   ));
