@@ -8,7 +8,7 @@
 // the flags that both lanes of one copy share still shows as a disagreement.
 // The compare is registered, so every write and done is held here for one
 // cycle, and a write goes to lkb_opmem only once the compare of both copies'
-// writes has passed and the held addresses still agree.
+// writes has passed and the two held writes still agree.
 module lkb_fadd (
     input wire clk,
     input wire rst_n,
@@ -227,8 +227,9 @@ module lkb_fadd (
                       (main_idle != check_idle);
 
   // Held write. The write of both copies waits here for the registered compare.
-  // The address half of the compared copy is held as well and checked again at
-  // the port, so a flip in the hold register itself cannot send a write astray.
+  // The compared copy's write is held as well and checked again at the port,
+  // so a flip in the hold register itself cannot send a write astray or store
+  // a wrong word.
   reg          hold_req_reg;
   reg [BW-1:0] hold_bank_reg;
   reg [RW-1:0] hold_row_reg;
@@ -238,6 +239,7 @@ module lkb_fadd (
   reg [BW-1:0] hold_check_bank_reg;
   reg [RW-1:0] hold_check_row_reg;
   reg [SW-1:0] hold_check_side_reg;
+  reg [DW-1:0] hold_check_data_reg;
   reg          write_differ_reg;
   reg          done_hold_reg;
   reg          done_chain_hold_reg;
@@ -267,6 +269,7 @@ module lkb_fadd (
       hold_check_bank_reg <= {BW{1'b0}};
       hold_check_row_reg  <= {RW{1'b0}};
       hold_check_side_reg <= {SW{1'b0}};
+      hold_check_data_reg <= {DW{1'b0}};
     end else begin
       hold_bank_reg       <= main_wr_bank;
       hold_row_reg        <= main_wr_row;
@@ -275,13 +278,15 @@ module lkb_fadd (
       hold_check_bank_reg <= check_wr_bank;
       hold_check_row_reg  <= check_wr_row;
       hold_check_side_reg <= check_wr_side;
+      hold_check_data_reg <= check_wr_data;
     end
   end
 
   wire hold_split = (hold_req_reg != hold_check_req_reg) ||
                     (hold_req_reg && ((hold_bank_reg != hold_check_bank_reg) ||
                                       (hold_row_reg != hold_check_row_reg) ||
-                                      (hold_side_reg != hold_check_side_reg)));
+                                      (hold_side_reg != hold_check_side_reg) ||
+                                      (hold_data_reg != hold_check_data_reg)));
 
   assign wr_req = hold_req_reg && !write_differ_reg && !hold_split;
   assign wr_bank = hold_bank_reg;
@@ -294,8 +299,8 @@ module lkb_fadd (
 
   // Compare alarm. A disagreement in written data alone belongs to the chain
   // of that word, as a lane mismatch does. Any other one comes from control
-  // that both chains share, and so does a split of the held addresses, which
-  // is raised a cycle after the write it stopped.
+  // that both chains share, and so does a split of the held write, which is
+  // raised a cycle after the write it stopped.
   wire ctl_differ = (|rd_differ) || wr_addr_differ || end_differ || hold_split;
   wire cmp_chain = check_wr_req ? check_wr_side[`LKB_SIDE_CHAIN] :
                    check_rd_req[0] ? check_rd_side[`LKB_SIDE_CHAIN] : check_done_chain;

@@ -339,13 +339,18 @@ module lkb_fadd_smoke_tb;
 
   // Alarm monitor
   int alarms = 0;
+  int last_alarm_cycle = 0;
   logic [`LKB_ALARM_W-1:0] last_alarm;
   always @(posedge clk) begin
     if (rst_n && alarm_valid) begin
       alarms++;
       last_alarm <= alarm;
+      last_alarm_cycle <= cycle;
     end
   end
+
+  int last_end_cycle = 0;
+  always @(posedge clk) if (rst_n && op_end) last_end_cycle <= cycle;
 
   // Watch for the flipped row of a copy fault at the write port
   logic [63:0] copy_flipped;
@@ -691,18 +696,20 @@ module lkb_fadd_smoke_tb;
   endtask
 
   // A vector operation with lkb_resid checking it. Fault 1 flips one bit of
-  // the held write on the last row, after the copies' compare passed, so only
-  // the residue prediction can see it. Fault 2 flips the same bit in the write
-  // register of the driving copy, so the compare must stop that row before it
-  // reaches the port.
+  // the main copy's held write on the last row, after the copies' compare
+  // passed, and fault 3 the same bit of the check copy's held write. Either
+  // must stop that row at the port and raise FADD before op_end. Fault 2
+  // flips the bit in the write register of the driving copy, so the compare
+  // must stop that row before it reaches the port.
   localparam int FAULT_HOLD = 1;
   localparam int FAULT_COPY = 2;
+  localparam int FAULT_HOLD_CHECK = 3;
 
   task automatic checked_vector(string name, int opc, big_t a, big_t b, big_t n, int len_a,
                                 int len_b, int len_n, int len_d, int k, int ctx, int fault);
     big_t exp_d, got_d;
     bit exp_lt, exp_eq, exp_neg;
-    int fadd_before, resid_before, ends_before, ok_before;
+    int fadd_before, resid_before, ends_before;
     int hits_before = 0;
     if (len_n > 0) load_n(n, len_n, ctx);
     put(0, 64, a, len_a);
@@ -712,7 +719,6 @@ module lkb_fadd_smoke_tb;
     fadd_before  = alarms;
     resid_before = resid_alarms;
     ends_before  = ends;
-    ok_before    = ends_ok;
     while (tb_phase) @(posedge clk);
     issue(descriptor(
           opc,
@@ -731,18 +737,25 @@ module lkb_fadd_smoke_tb;
           operand(
               BANK_W2, 32, 9)
           ));
-    // The held write then differs from what the copies emitted, which the
-    // hold checker flags, so it is off for that cycle
-    if (fault == FAULT_HOLD) begin
-      logic [63:0] flipped;
-      while (!(wr_req && wr_side[`LKB_SIDE_LAST])) @(negedge clk);
-      $assertoff(0, dut.u_fadd_hold_chk);
-      flipped = dut.hold_data_reg ^ 64'h0000_0000_0000_0010;
-      force dut.hold_data_reg = flipped;
-      @(negedge clk);
-      release dut.hold_data_reg;
-      @(negedge clk);
-      $asserton(0, dut.u_fadd_hold_chk);
+    // The last row is taken while it waits in the hold registers, before
+    // the port's request is decided at the next edge
+    if (fault == FAULT_HOLD || fault == FAULT_HOLD_CHECK) begin
+      while (!(dut.hold_req_reg && dut.hold_side_reg[`LKB_SIDE_LAST])) @(negedge clk);
+      copy_flipped = dut.hold_data_reg ^ 64'h0000_0000_0000_0010;
+      copy_flip_row = dut.hold_row_reg;
+      copy_flip_bank = dut.hold_bank_reg;
+      hits_before = copy_flip_hits;
+      copy_flip_watch = 1;
+      if (fault == FAULT_HOLD) begin
+        force dut.hold_data_reg = copy_flipped;
+        @(negedge clk);
+        release dut.hold_data_reg;
+      end else begin
+        force dut.hold_check_data_reg = dut.hold_check_data_reg ^ 64'h0000_0000_0000_0010;
+        copy_flipped = dut.hold_data_reg;
+        @(negedge clk);
+        release dut.hold_check_data_reg;
+      end
     end
     if (fault == FAULT_COPY) begin
       while (!(dut.main_wr_req && dut.main_wr_side[`LKB_SIDE_LAST])) @(negedge clk);
@@ -765,14 +778,14 @@ module lkb_fadd_smoke_tb;
       sb.check({name, ": the flipped row never reaches the write port"},
                copy_flip_hits == hits_before);
       flush_and_wait();
-    end else if (fault == FAULT_HOLD) begin
-      sb.check({name, ": flipped write raises RES_MUL by op_end"},
-               resid_alarms > resid_before &&
-               last_resid_alarm[`LKB_AL_SRC] == `LKB_ASRC_RES_MUL &&
-               last_resid_alarm[5:0] == 6'd9 && last_resid_alarm[15:12] == 4'd2 &&
-               resid_alarm_end == ends_before + 1, $sformatf(
-               "%0d alarms, last %0h", resid_alarms - resid_before, last_resid_alarm));
-      sb.check({name, ": flipped write not committed"}, !last_end_ok && ends_ok == ok_before);
+    end else if (fault == FAULT_HOLD || fault == FAULT_HOLD_CHECK) begin
+      sb.check({name, ": split held write raises FADD before op_end"},
+               alarms > fadd_before && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD &&
+               ends == ends_before + 1 && last_alarm_cycle < last_end_cycle, $sformatf(
+               "%0d alarms, last %0h in cycle %0d, op_end in cycle %0d", alarms - fadd_before,
+               last_alarm, last_alarm_cycle, last_end_cycle));
+      sb.check({name, ": the held row never reaches the write port"},
+               copy_flip_hits == hits_before);
       flush_and_wait();
     end else begin
       sb.check({name, ": result"}, got_d == exp_d);
@@ -780,6 +793,77 @@ module lkb_fadd_smoke_tb;
                last_end_ok && alarms == fadd_before && resid_alarms == resid_before, $sformatf(
                "ok %0d, fadd %0d, resid %0d %0h", last_end_ok, alarms - fadd_before,
                resid_alarms - resid_before, last_resid_alarm));
+    end
+  endtask
+
+  // NINV into the N' slot of context N. lkb_resid has no end check of NINV,
+  // so a held data bit that is wrong after the copies' compare is seen only
+  // by the check copy's held data. Fault 1 flips word 1 bit 8 of the held row,
+  // fault 2 holds word 1 bit 27 at the wrong value for the whole operation.
+  localparam int NINV_FLIP = 1;
+  localparam int NINV_STUCK = 2;
+
+  task automatic ninv_held(string name, int fault);
+    big_t a, exp_d, got_d;
+    bit lt, eq, neg;
+    int fadd_before, resid_before, ends_before, rows_before, hits_before;
+    a = random_big(2) | 1;
+    fadd_model::vector_op(`LKB_OP_NINV, a, '0, '0, 2, 0, 0, 2, 0, exp_d, lt, eq, neg);
+    put(0, 64, a, 2);
+    put(`LKB_BANK_MD, 512, '0, 2);
+    fadd_before  = alarms;
+    resid_before = resid_alarms;
+    ends_before  = ends;
+    rows_before  = write_rows;
+    hits_before  = copy_flip_hits;
+    if (fault == NINV_STUCK) force dut.hold_data_reg[59] = ~exp_d[59];
+    while (tb_phase) @(posedge clk);
+    issue(descriptor(
+          `LKB_OP_NINV,
+          0,
+          0,
+          2,
+          0,
+          0,
+          2,
+          operand(
+              0, 64, `LKB_SLOT_HB
+          ),
+          operand(
+              1, 128, `LKB_SLOT_HB
+          ),
+          operand(
+              `LKB_BANK_MD, 512, `LKB_SLOT_MOD + 2)
+          ));
+    if (fault == NINV_FLIP) begin
+      while (!dut.hold_req_reg) @(negedge clk);
+      copy_flipped = dut.hold_data_reg ^ (64'd1 << 40);
+      copy_flip_row = dut.hold_row_reg;
+      copy_flip_bank = dut.hold_bank_reg;
+      copy_flip_watch = 1;
+      force dut.hold_data_reg = copy_flipped;
+      @(negedge clk);
+      release dut.hold_data_reg;
+    end
+    wait_end();
+    copy_flip_watch = 0;
+    if (fault == NINV_STUCK) release dut.hold_data_reg[59];
+    got_d = get(`LKB_BANK_MD, 512, 2);
+    if (fault == 0) begin
+      sb.check({name, ": result"}, got_d == exp_d, $sformatf("%h, expected %h", got_d[63:0],
+                                                              exp_d[63:0]));
+      sb.check({name, ": op_end_ok and no alarm"},
+               last_end_ok && alarms == fadd_before && resid_alarms == resid_before);
+    end else begin
+      sb.check({name, ": FADD before op_end"},
+               alarms > fadd_before && last_alarm[`LKB_AL_SRC] == `LKB_ASRC_FADD &&
+               ends == ends_before + 1 && last_alarm_cycle < last_end_cycle, $sformatf(
+               "%0d alarms, last %0h in cycle %0d, op_end in cycle %0d", alarms - fadd_before,
+               last_alarm, last_alarm_cycle, last_end_cycle));
+      sb.check({name, ": no row reaches the write port"},
+               write_rows == rows_before && copy_flip_hits == hits_before && got_d == '0,
+               $sformatf("%0d rows, N' slot %h", write_rows - rows_before, got_d[63:0]));
+      flush_and_wait();
     end
   endtask
 
@@ -1036,8 +1120,16 @@ module lkb_fadd_smoke_tb;
     // its result flipped after the lanes
     checked_all(0);
     checked_all(FAULT_HOLD);
+    checked_all(FAULT_HOLD_CHECK);
     checked_all(FAULT_COPY);
     checked_all(0);
+
+    // Held data of NINV, which has no residue check of its own
+    ninv_held("NINV clean", 0);
+    ninv_held("NINV, held data bit 40 flipped", NINV_FLIP);
+    ninv_held("NINV clean after the flip", 0);
+    ninv_held("NINV, held data bit 59 stuck", NINV_STUCK);
+    ninv_held("NINV clean after the stuck bit", 0);
 
     // Shared control registers and flags
     begin
