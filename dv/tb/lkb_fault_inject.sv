@@ -106,6 +106,9 @@ module lkb_fault_inject (
       FI_FADD_DST, FI_FADD_PEND_DST: return wr_req;
       // The write register of the copy is live a cycle ahead of the held write
       FI_FADD_WDATA: return lkb_tb_top.dut.u_fadd.main_wr_req;
+      FI_FADD_HOLD_DATA:
+      return lkb_tb_top.dut.u_fadd.hold_req_reg &&
+          (target.pe < 0 || int'(lkb_tb_top.dut.u_fadd.hold_bank_reg) == target.pe);
       FI_FADD_FLAG_EQ: return fadd_done;
       FI_FADD_GE: return lkb_tb_top.dut.u_fadd.u_core_main.pass_reg;
       // S_ISSUE, the prepared operation waiting for its issue
@@ -229,6 +232,7 @@ module lkb_fault_inject (
       FI_TAG_CODE: return lkb_tb_top.dut.u_resid.u_tags.code_reg[b];
       FI_TAG_VALID: return lkb_tb_top.dut.u_resid.u_tags.valid_reg[b];
       FI_FADD_WDATA: return lkb_tb_top.dut.u_fadd.u_core_main.u_out.wr_data_reg[b];
+      FI_FADD_HOLD_DATA: return lkb_tb_top.dut.u_fadd.hold_data_reg[b];
       FI_FADD_FLAG_EQ: return lkb_tb_top.dut.u_fadd.u_core_main.u_flags.flag_eq_reg;
       FI_FADD_OPC: return lkb_tb_top.dut.u_fadd.u_core_main.opc_reg[b];
       FI_FADD_GE: return lkb_tb_top.dut.u_fadd.u_core_main.u_flags.ge_reg;
@@ -343,6 +347,7 @@ module lkb_fault_inject (
       FI_TAG_CODE: lkb_tb_top.dut.u_resid.u_tags.code_reg[b] <= value;
       FI_TAG_VALID: lkb_tb_top.dut.u_resid.u_tags.valid_reg[b] <= value;
       FI_FADD_WDATA: lkb_tb_top.dut.u_fadd.u_core_main.u_out.wr_data_reg[b] <= value;
+      FI_FADD_HOLD_DATA: lkb_tb_top.dut.u_fadd.hold_data_reg[b] <= value;
       FI_FADD_FLAG_EQ: lkb_tb_top.dut.u_fadd.u_core_main.u_flags.flag_eq_reg <= value;
       FI_FADD_OPC: lkb_tb_top.dut.u_fadd.u_core_main.opc_reg[b] <= value;
       FI_FADD_GE: lkb_tb_top.dut.u_fadd.u_core_main.u_flags.ge_reg <= value;

@@ -47,7 +47,8 @@ typedef enum int {
   FI_MASK_COPY,
   FI_PE_FIX_IN,
   FI_SEQ_CKPT,
-  FI_SCHED_STATE
+  FI_SCHED_STATE,
+  FI_FADD_HOLD_DATA
 } lkb_fault_kind;
 
 // pe also selects the element of an array register (the exponent rows, 0 to 2
@@ -74,6 +75,8 @@ typedef enum int {
 // (pe 1).
 // FI_SEQ_CKPT flips the parity of the sequencer's oldest checkpoint (pe 0) or a bit of it (pe 1),
 // and FI_SCHED_STATE a bit of the state of chain 0's array scheduler while it runs.
+// FI_FADD_HOLD_DATA takes a bit of the main copy's held write data in lkb_fadd, after the copies'
+// compare, while a held write to bank pe (any bank when pe is -1) waits at the port.
 typedef struct {
   lkb_fault_kind kind;
   int pe;
@@ -1273,6 +1276,85 @@ class lkb_fault_tests extends lkb_tests;
                 last_table_write() + 1, `LKB_CTX_Q, 3), 6, "write data bit 6 of a q chain product");
   endtask
 
+  // A bit of the held write data of lkb_fadd, after the copies' compare. A flip
+  // must stop that write at the port and retry the operation that made it, and
+  // a stuck bit must end the job in FAULT with nothing released. The NINV of
+  // setup has no residue check of its own, so only the hold compare sees it.
+  task hold_flip_case(lkb_job faulted, int at_issue, int bit_index, string what);
+    bit [`LKB_OP_W-1:0] clean_trace[$] = lkb_fault_ctl::trace;
+    bit [`LKB_OP_W-1:0] producer;
+    bit [7:0] allowed[$];
+    int aborts;
+    if (!found(at_issue, what)) return;
+    abort_count(aborts);
+    producer = clean_trace[at_issue];
+    arm_flip(target(FI_FADD_HOLD_DATA, int'(ops[at_issue].dst_bank), bit_index), at_issue, 0);
+    run_faulted(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    expect_recovery(what, faulted, aborts);
+    lkb_report::check(retried_first(clean_trace, lkb_fault_ctl::trace, producer), $sformatf(
+                      "%s: the producing operation (issue %0d, opcode %0d, bank %0d slot %0d) is not issued again where the faulted trace leaves the clean one",
+                      what,
+                      at_issue,
+                      ops[at_issue].opcode,
+                      ops[at_issue].dst_bank,
+                      ops[at_issue].dst_slot
+                      ));
+  endtask
+
+  task hold_stuck_case(lkb_job faulted, int bit_index, bit value, string what);
+    bit [63:0] entries[$];
+    bit [7:0] allowed[$];
+    int aborts;
+    int aborts_after;
+    abort_count(aborts);
+    prepare(faulted);
+    faulted.exp_status = `LKB_STAT_FAULT;
+    arm_stuck(target(FI_FADD_HOLD_DATA, -1, bit_index), value, -1, 0);
+    env.submit_ok(faulted);
+    finish(faulted, allowed, what);
+    expect_fired(what);
+    disarm();
+    abort_count(aborts_after);
+    lkb_report::check(aborts_after == aborts + 1, $sformatf(
+                      "%s: ABORT_COUNT went from %0d to %0d", what, aborts, aborts_after));
+    read_job_log(faulted, entries);
+    lkb_report::check(log_has_source(entries, `LKB_ASRC_FADD), {
+                      what, ": no FADD alarm in the error log"});
+    show_job_log(what, faulted);
+  endtask
+
+  task test_fadd_hold();
+    lkb_key modulus = modulus_key(128, 64);
+    env.start();
+    env.probe_percent = 20;
+    env.load_key(modulus, 0);
+
+    // MONTMUL: the N' of its setup and its product. Each faulted job follows a
+    // clean one, whose trace it is compared with.
+    run_clean(job(`LKB_JOB_MONTMUL, modulus, 0, 1));
+    hold_flip_case(job(`LKB_JOB_MONTMUL, modulus, 0, 1), nth_opcode_after(0, `LKB_OP_NINV, 0), 40,
+                   "MONTMUL, held N' bit 40");
+    run_clean(job(`LKB_JOB_MONTMUL, modulus, 0, 1));
+    hold_flip_case(job(`LKB_JOB_MONTMUL, modulus, 0, 1), last_opcode(`LKB_OP_MM), 59,
+                   "MONTMUL, held product bit 59");
+
+    // MODEXP: the N' of its setup and a multiplication of the exponentiation
+    run_clean(exp_job(modulus, 0));
+    hold_flip_case(exp_job(modulus, 0), nth_opcode_after(0, `LKB_OP_NINV, 0), 59,
+                   "MODEXP, held N' bit 59");
+    run_clean(exp_job(modulus, 0));
+    hold_flip_case(exp_job(modulus, 0), nth_mm_after(last_table_write() + 1, 4), 40,
+                   "MODEXP, held product bit 40");
+
+    // Stuck bits from the start of the job
+    hold_stuck_case(job(`LKB_JOB_MONTMUL, modulus, 0, 2), 40, 1,
+                    "MONTMUL, held data bit 40 stuck at 1");
+    hold_stuck_case(exp_job(modulus, 3), 59, 0, "MODEXP, held data bit 59 stuck at 0");
+    env.run_one(exp_job(modulus, 0));
+  endtask
+
   // A transient fault in the result of every vector operation class is caught
   // before commit and retried
   task vec_case(lkb_job faulted, lkb_fault_target first, int at_issue, int delay, string what);
@@ -1847,6 +1929,7 @@ class lkb_fault_tests extends lkb_tests;
       "wrpath_flip": test_wrpath_flip();
       "vec_faults": test_vec_faults();
       "fadd_ctl": test_fadd_ctl();
+      "fadd_hold": test_fadd_hold();
       "mm_lenb": test_mm_lenb();
       "seq_frame": test_seq_frame();
       "seq_job": test_seq_job();

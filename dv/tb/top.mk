@@ -30,6 +30,7 @@ TOP_FAULT_TESTS += seq_erow
 TOP_RETRY_TESTS += retry_two_transients
 TOP_REDUCED_TESTS += exp_lengths first_cycle
 TOP_FAULT_TESTS += seq_ckpt retire_third sched_state
+TOP_FAULT_TESTS += fadd_hold
 
 # Cycle watchdogs; a test still running at its limit fails
 TOP_WATCHDOG_reduced := 4000000

@@ -22,7 +22,10 @@ module lkb_fadd_hold_chk (
     input logic [`LKB_DWORD_W-1:0] wr_data,
     input logic [ `LKB_SIDE_W-1:0] wr_side,
     input logic                    main_done,
-    input logic                    done
+    input logic                    done,
+    input logic                    main_held,
+    input logic                    check_held,
+    input logic                    alarm_valid
 );
 
   logic copies_agree;
@@ -48,6 +51,14 @@ module lkb_fadd_hold_chk (
       check_wr_data
   ) && wr_side == $past(
       check_wr_side
+  ));
+
+  // A held write of either copy that does not go out raises FADD in its own
+  // cycle (compare of the copies) or in the next (split of the held copies)
+  a_drop_alarms :
+  assert property (@(posedge clk) disable iff (!rst_n) (main_held || check_held) && !wr_req |=>
+                   alarm_valid || $past(
+      alarm_valid
   ));
 
   // done is held with the writes, one cycle behind the copies
@@ -76,5 +87,8 @@ bind lkb_fadd lkb_fadd_hold_chk u_fadd_hold_chk (
     .wr_data      (wr_data),
     .wr_side      (wr_side),
     .main_done    (main_done),
-    .done         (done)
+    .done         (done),
+    .main_held    (hold_req_reg),
+    .check_held   (hold_check_req_reg),
+    .alarm_valid  (alarm_valid)
 );

@@ -799,9 +799,11 @@ module lkb_fadd_smoke_tb;
   // NINV into the N' slot of context N. lkb_resid has no end check of NINV,
   // so a held data bit that is wrong after the copies' compare is seen only
   // by the check copy's held data. Fault 1 flips word 1 bit 8 of the held row,
-  // fault 2 holds word 1 bit 27 at the wrong value for the whole operation.
+  // fault 2 holds word 1 bit 27 at the wrong value for the whole operation,
+  // and fault 3 flips bit 0 of the held row address instead.
   localparam int NINV_FLIP = 1;
   localparam int NINV_STUCK = 2;
+  localparam int NINV_ROW_FLIP = 3;
 
   task automatic ninv_held(string name, int fault);
     big_t a, exp_d, got_d;
@@ -844,6 +846,12 @@ module lkb_fadd_smoke_tb;
       force dut.hold_data_reg = copy_flipped;
       @(negedge clk);
       release dut.hold_data_reg;
+    end
+    if (fault == NINV_ROW_FLIP) begin
+      while (!dut.hold_req_reg) @(negedge clk);
+      force dut.hold_row_reg = dut.hold_row_reg ^ 11'd1;
+      @(negedge clk);
+      release dut.hold_row_reg;
     end
     wait_end();
     copy_flip_watch = 0;
@@ -1130,6 +1138,8 @@ module lkb_fadd_smoke_tb;
     ninv_held("NINV clean after the flip", 0);
     ninv_held("NINV, held data bit 59 stuck", NINV_STUCK);
     ninv_held("NINV clean after the stuck bit", 0);
+    ninv_held("NINV, held row bit 0 flipped", NINV_ROW_FLIP);
+    ninv_held("NINV clean after the row flip", 0);
 
     // Shared control registers and flags
     begin
