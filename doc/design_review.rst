@@ -42,7 +42,7 @@ Architecture review
      - Bound bank-budget assertion in lkb_opmem's checker, active in every test
        that includes lkb_opmem (``test-opmem``, ``test-top``). With the
        assertion silenced on a mutant copy ``test-opmem`` fails (checker
-       mutant row 69).
+       mutant row c69).
    * - 3
      - An RSA-2048 CRT signature with dp and dq blinded by 64 bits takes about
        370,000 cycles with one multiplication in flight, over the 360,000 limit.
@@ -73,7 +73,7 @@ Architecture review
        Every MODEXP and MONTMUL release now reads the output region back and
        compares it before the region opens. With the slot tag check silenced
        on a mutant copy ``test-datapath-reduced`` ``fault_tag`` fails
-       (checker mutant row 57), and with the window decoder compare silenced
+       (checker mutant row c57), and with the window decoder compare silenced
        ``test-seq`` fails (row 66).
    * - 6
      - A stuck partial-product gate in one PE is invisible to the layer parity
@@ -86,7 +86,7 @@ Architecture review
        PE);
        ``test-top-fault``: ``retire``, ``retire_second`` and ``fixbus``.
        With the per-pass check silenced on a mutant copy
-       ``mmarray_smoke`` fails in its reduced build (checker mutant row 51).
+       ``mmarray_smoke`` fails in its reduced build (checker mutant row c51).
    * - 7
      - Zeroize during a job left it and eight queued jobs running on zeroed
        keys, and a submission in the first cycle after reset raced the sweep.
@@ -544,7 +544,7 @@ looked for results that leave the unit before the compare has seen them.
      - None
      - None needed. The margin is asserted at every commit (H3).
      - ``make detect-fadd``; ``test-fadd-smoke`` (stuck bits in one copy,
-       which fails with the compare silenced, checker mutant row 58);
+       which fails with the compare silenced, checker mutant row c58);
        ``lkb_fadd_commit_chk`` in every test of ``test-top``
    * - L2
      - A flip of the destination bank or row in the main copy sends a write

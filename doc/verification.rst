@@ -45,7 +45,7 @@ Target            What it does
 ``ci-test``       The other targets of ``make test``: the full-size runs of
                   ``test-top``, ``campaign-recovery-sample`` and
                   ``detect-sample``.
-``mutants``       The 30 drawn mutant rows, every unit's share (see Mutants).
+``mutants``       The drawn mutant rows, every unit's share (see Mutants).
 ``formal-ci``     The six release-gating proofs of lkb_seq (``open_verified``,
                   ``open_no_fail``, ``open_count``, ``fail_status``,
                   ``fail_cleared``, ``ok_opened``) and the 16 checker lemmas of
@@ -165,7 +165,7 @@ Both syntheses, samples and traces                         24
 Full-size models and the full-size runs of ``test-top``    9 (runs estimated)
 Campaign model and sample                                  9 (estimated)
 ``lint`` and ``elab``                                      3 (estimated)
-30 mutant rows                                             35 to 55 (estimated from the timed rows)
+31 drawn mutant rows                                       35 to 55 (estimated from the timed rows)
 ``formal-ci``                                              6
 ``coverage-ci`` with three datapath seeds                  79 (timed with one seed)
 Total                                                      165 to 185
@@ -666,20 +666,36 @@ that corrupt a result, and all 8 are detected.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn with ``shuf`` across
-the seven units, half of them in control logic, each with the fault picked
-from a fixed list of operators by ``scripts/mutants.py``. These are
-deliberate test bugs: each is applied to a copy of ``rtl/`` and run against
-the test named in its row. A mutant counts as killed only when the testbench
-reports a failure, a bound assertion stops the run or the cycle watchdog
-fires. A build error or a wall-clock time-out is an error, and an error fails
-``make mutants``. A row whose line has moved follows it by its text, a row
-whose line is gone leaves the table, and ``make mutants-draw`` then draws new
-rows to keep 30.
+``dv/mutants/mutants.tsv`` holds one-line faults drawn with ``shuf`` across
+the seven units by ``scripts/mutants.py``, each with its fault picked from a
+fixed list of operators. The first draw took 30 lines, half of them in control
+logic. These are deliberate test bugs: each is applied to a copy of ``rtl/``
+and run against the test named in its row. A mutant counts as killed only
+when the testbench reports a failure, a bound assertion stops the run or the
+cycle watchdog fires. A build error or a wall-clock time-out is an error, and
+an error fails ``make mutants``.
 
-Every unit's share runs in CI. Of the 30 rows, 29 are killed. Row 29
-survives and is waived, one of the two waivers that the requirements allow.
-Its mutant makes step 83 name its result as the accumulator of its chain.
+A row finds its line by its text wherever the line has moved. Some texts
+occur more than once in a file (row 24's ``if (!rst_n || flush) begin``
+heads five pipeline stages of lkb_res_stream), so every row also records the
+nearest code line above and below its own, and of several lines with its
+text the one with those neighbours is taken. A row that no single line
+matches, or whose line is gone, fails ``make mutants-locate``, which every
+mutant run waits for, so a row is never dropped or run on the wrong line
+without notice. A row leaves the table only if it does not build or its line
+is gone, and ``make mutants-draw`` then draws new rows until every unit has
+its share again. Ids are never reused: the table keeps the next one in a
+comment. The table holds 31 rows, 16 of them in control logic. Every unit
+has its share (five rows each for lkb_regs and lkb_mmarray, four for the
+others), and lkb_resid has one row more.
+
+Every unit's share runs in CI. ``make mutants`` on the current RTL kills 30
+of the 31 rows, each by a testbench check, a bound assertion or the cycle
+watchdog, and row 29 survives and is waived, one of the two waivers that the
+specification allows. That run, with the unit tests that the rows wait for,
+took 37 minutes on three jobs of a shared machine and 48 minutes of CPU time.
+
+Row 29's mutant makes step 83 name its result as the accumulator of its chain.
 Step 84 does not read the accumulator and step 85 sets it as the product
 does, so no output of lkb_seq_step changes. ``make formal`` proves this from
 reset by k-induction with a stated invariant, in the formal build and at full
@@ -691,20 +707,34 @@ stops failing. eqy does not prove the row (``python3 scripts/mutants.py eqy
 --ids 29``), because it partitions the design at the microcode word, which
 differs.
 
+Row 24 takes the flush away from the end stage of a read stream's tag check
+in lkb_res_stream, so that a row in that stage would still deliver its end
+result, and its RES_TAG alarm if it fails, after the flush.
+``test-resid-smoke`` sends one row on ARR_B with its slot's words and one on
+FADD_A with a wrong bit, flushes 0 to 8 cycles after each row, and checks
+that no stream end result reaches the end check and no alarm comes out after
+the clock edge that takes the flush. The wrong row must have raised RES_TAG
+before the last flush, so the offsets cover every stage. The flush two
+cycles after the row kills the mutant.
+
 Checker mutants
 ~~~~~~~~~~~~~~~
 
-A second group of rows, of class ``checker`` and numbered from 36, silences
-one alarm source each, so that every check is seen to fail a test when it is
-gone. These rows are written by hand rather than drawn. They are deliberate
-test bugs like the others, applied to a copy of ``rtl/``, and they follow
-their lines by text in the same way. They are not part of the 30 drawn rows
-or their shares, and ``make mutants-checkers`` runs them, outside CI. A
-silenced check seldom lets a fault through, because a later check usually
-catches it (the end check behind the PE checks, for example), so a row's test
-must look at the alarm itself and not only at the result, and most of them
-check which source raised the first alarm. Row 69 changes the bound checker
-of lkb_opmem, whose bank-budget assertion ``test-opmem`` provokes on purpose.
+``dv/mutants/checkers.tsv`` holds a second group of rows, of class
+``checker``, which silence one alarm source each, so that every check is seen
+to fail a test when it is gone. These rows are written by hand rather than
+drawn, and their ids (c36 to c71) start with c, so that they can never meet
+those of the drawn rows. ``scripts/mutants.py`` refuses either table if an id
+occurs twice, takes the other group's form or names a row of the other class.
+The checker rows are deliberate test bugs like the others, applied to a copy
+of ``rtl/``, and they find their lines in the same way. They are not part of
+the drawn rows or their shares, and ``make mutants-checkers`` runs them,
+outside CI. A silenced check seldom lets a fault through, because a later
+check usually catches it (the end check behind the PE checks, for example),
+so a row's test must look at the alarm itself and not only at the result, and
+most of them check which source raised the first alarm. Row c69 changes the
+bound checker of lkb_opmem, whose bank-budget assertion ``test-opmem``
+provokes on purpose.
 
 A row's test is either a unit target whose fault probes check the alarm
 source, or one test of a larger target, written as the target and the test.
@@ -715,8 +745,8 @@ verdict of any of its runs is a failure.
 
 The carry-save trees of a PE have 15 checked layers: nine in the product tree,
 whose last layer passes predicted parities to the register behind it, and
-three each in the accumulate and high-part trees. Each of rows 36 to 50 turns
-off the group alarms of one layer of one tree. The top-level fault test
+three each in the accumulate and high-part trees. Each of rows c36 to c50
+turns off the group alarms of one layer of one tree. The top-level fault test
 ``csa_layers`` flips one sum bit of the first full-adder group of each of
 these layers in PE 1 during a MODEXP. The next layer takes its input parity
 from the flipped outputs, so only the layer's own check can name the fault.
@@ -729,45 +759,45 @@ oldest entry of the error log.
 =====  =================================================  ====================================  ==================================
 Row    Alarm source                                       Test                                  Result
 =====  =================================================  ====================================  ==================================
-36     Parity of product tree layer 0                     ``test-top-fault:csa_layers``         killed by testbench
-37     Parity of product tree layer 1                     ``test-top-fault:csa_layers``         killed by testbench
-38     Parity of product tree layer 2                     ``test-top-fault:csa_layers``         killed by testbench
-39     Parity of product tree layer 3                     ``test-top-fault:csa_layers``         killed by testbench
-40     Parity of product tree layer 4                     ``test-top-fault:csa_layers``         killed by testbench
-41     Parity of product tree layer 5                     ``test-top-fault:csa_layers``         killed by testbench
-42     Parity of product tree layer 6                     ``test-top-fault:csa_layers``         killed by testbench
-43     Parity of product tree layer 7                     ``test-top-fault:csa_layers``         killed by testbench
-44     Parity of product tree layer 8                     ``test-top-fault:csa_layers``         killed by testbench
-45     Parity of accumulate tree layer 0                  ``test-top-fault:csa_layers``         killed by testbench
-46     Parity of accumulate tree layer 1                  ``test-top-fault:csa_layers``         killed by testbench
-47     Parity of accumulate tree layer 2                  ``test-top-fault:csa_layers``         killed by testbench
-48     Parity of high-part tree layer 0                   ``test-top-fault:csa_layers``         killed by testbench
-49     Parity of high-part tree layer 1                   ``test-top-fault:csa_layers``         killed by testbench
-50     Parity of high-part tree layer 2                   ``test-top-fault:csa_layers``         killed by testbench
-51     Per-pass residue of the PE                         ``mmarray_smoke-reduced``             killed by testbench
-52     Fix-pass residue of the PE                         ``test-top-fault:fixpass_pe``         killed by testbench
-53     Duplicate of the quotient adder                    ``mmarray_smoke-reduced``             killed by testbench
-54     End check of a multiplication (A*B + Q*N = T*R)    ``test-resid-smoke``                  killed by testbench
-55     Residue prediction of a vector result              ``test-resid-smoke``                  killed by testbench
-56     Residue of a written word at the encoder           ``test-resid-smoke``                  killed by testbench
-57     Slot tag check of a read stream                    ``test-datapath-reduced:fault_tag``   killed by testbench
-58     Lockstep compare of lkb_fadd                       ``test-fadd-smoke``                   killed by testbench
-59     lkb_seq count of operations in flight, copy        ``test-seq``                          killed by testbench
-60     lkb_seq verification flags and their copies        ``test-top-fault:seq_issue``          killed by testbench
-61     lkb_seq flight records and their mirror            ``test-seq``                          killed by testbench
-62     lkb_seq prepared descriptor and step state         ``test-top-fault:seq_issue``          killed by assertion
-63     lkb_seq step counters and their copies             ``test-seq``                          killed by testbench
-64     lkb_seq microcode word and its twin                ``test-seq``                          killed by testbench
-65     lkb_seq step frame and its mirror                  ``test-top-fault:seq_frame``          killed by testbench
-66     lkb_seq exponent window decoders                   ``test-seq``                          killed by testbench
-67     SECDED of the lkb_seq job word                     ``test-seq``                          killed by testbench
-68     SECDED of the operand memory                       ``test-opmem``                        killed by testbench
-69     Bank budget of the operand memory (assertion)      ``test-opmem``                        killed by testbench
-70     Parity of the ring buffer                          ``mmarray_smoke-reduced``             killed by testbench
-71     Ring buffer control and its copies                 ``mmarray_smoke-reduced``             killed by testbench
+c36    Parity of product tree layer 0                     ``test-top-fault:csa_layers``         killed by testbench
+c37    Parity of product tree layer 1                     ``test-top-fault:csa_layers``         killed by testbench
+c38    Parity of product tree layer 2                     ``test-top-fault:csa_layers``         killed by testbench
+c39    Parity of product tree layer 3                     ``test-top-fault:csa_layers``         killed by testbench
+c40    Parity of product tree layer 4                     ``test-top-fault:csa_layers``         killed by testbench
+c41    Parity of product tree layer 5                     ``test-top-fault:csa_layers``         killed by testbench
+c42    Parity of product tree layer 6                     ``test-top-fault:csa_layers``         killed by testbench
+c43    Parity of product tree layer 7                     ``test-top-fault:csa_layers``         killed by testbench
+c44    Parity of product tree layer 8                     ``test-top-fault:csa_layers``         killed by testbench
+c45    Parity of accumulate tree layer 0                  ``test-top-fault:csa_layers``         killed by testbench
+c46    Parity of accumulate tree layer 1                  ``test-top-fault:csa_layers``         killed by testbench
+c47    Parity of accumulate tree layer 2                  ``test-top-fault:csa_layers``         killed by testbench
+c48    Parity of high-part tree layer 0                   ``test-top-fault:csa_layers``         killed by testbench
+c49    Parity of high-part tree layer 1                   ``test-top-fault:csa_layers``         killed by testbench
+c50    Parity of high-part tree layer 2                   ``test-top-fault:csa_layers``         killed by testbench
+c51    Per-pass residue of the PE                         ``mmarray_smoke-reduced``             killed by testbench
+c52    Fix-pass residue of the PE                         ``test-top-fault:fixpass_pe``         killed by testbench
+c53    Duplicate of the quotient adder                    ``mmarray_smoke-reduced``             killed by testbench
+c54    End check of a multiplication (A*B + Q*N = T*R)    ``test-resid-smoke``                  killed by testbench
+c55    Residue prediction of a vector result              ``test-resid-smoke``                  killed by testbench
+c56    Residue of a written word at the encoder           ``test-resid-smoke``                  killed by testbench
+c57    Slot tag check of a read stream                    ``test-datapath-reduced:fault_tag``   killed by testbench
+c58    Lockstep compare of lkb_fadd                       ``test-fadd-smoke``                   killed by testbench
+c59    lkb_seq count of operations in flight, copy        ``test-seq``                          killed by testbench
+c60    lkb_seq verification flags and their copies        ``test-top-fault:seq_issue``          killed by testbench
+c61    lkb_seq flight records and their mirror            ``test-seq``                          killed by testbench
+c62    lkb_seq prepared descriptor and step state         ``test-top-fault:seq_issue``          killed by assertion
+c63    lkb_seq step counters and their copies             ``test-seq``                          killed by testbench
+c64    lkb_seq microcode word and its twin                ``test-seq``                          killed by testbench
+c65    lkb_seq step frame and its mirror                  ``test-top-fault:seq_frame``          killed by testbench
+c66    lkb_seq exponent window decoders                   ``test-seq``                          killed by testbench
+c67    SECDED of the lkb_seq job word                     ``test-seq``                          killed by testbench
+c68    SECDED of the operand memory                       ``test-opmem``                        killed by testbench
+c69    Bank budget of the operand memory (assertion)      ``test-opmem``                        killed by testbench
+c70    Parity of the ring buffer                          ``mmarray_smoke-reduced``             killed by testbench
+c71    Ring buffer control and its copies                 ``mmarray_smoke-reduced``             killed by testbench
 =====  =================================================  ====================================  ==================================
 
-On this change every row that had not been run, and rows 62 to 64 with their
+On this change every row that had not been run, and rows c62 to c64 with their
 new tests, were run one at a time with ``python3 scripts/mutants.py run
 --group checkers``, the command behind ``make mutant-checker-run-<row>``, at
 most two side by side, and every one of these 18 rows is killed. The other 18
@@ -775,37 +805,37 @@ rows keep the results of their earlier runs, which were not repeated, so all
 36 rows are killed. On the RTL itself ``csa_layers`` and ``seq_issue`` pass
 (``make top-fault-run-csa_layers top-fault-run-seq_issue``).
 
-Rows 37 to 43 and 45 to 47 fail ``csa_layers`` on its check of the oldest
+Rows c37 to c43 and c45 to c47 fail ``csa_layers`` on its check of the oldest
 error log entry, because without the layer's own check the first alarm of PE 1
-comes from its per-pass residue (PE_PASS). Rows 48 to 50 fail it on a missing
+comes from its per-pass residue (PE_PASS). Rows c48 to c50 fail it on a missing
 error log entry. Without the layer check, the flip in each of the three
 high-part layers raises no alarm at all, and the job still ends with the
 correct result. We have not traced where the flipped bit is lost, so these
 three rows show that the layer check fires, but not that a fault it alone
-catches would corrupt a result. Row 56 fails the write path flip of
-``test-resid-smoke``, which then sees no write alarm, and row 66 fails the
+catches would corrupt a result. Row c56 fails the write path flip of
+``test-resid-smoke``, which then sees no write alarm, and row c66 fails the
 ``upset-win`` case of ``test-seq``, which then sees no alarm at all.
 
-Rows 60 and 65 survived ``test-seq``, the test first named for them. Its
+Rows c60 and c65 survived ``test-seq``, the test first named for them. Its
 upsets do not reach the verification flags of an operation in flight (row
-60), and every case of it passed with the frame alarm off (row 65, cause not
-traced). Row 60 now names ``test-top-fault:seq_issue``, which flips the
+c60), and every case of it passed with the frame alarm off (row c65, cause not
+traced). Row c60 now names ``test-top-fault:seq_issue``, which flips the
 verification flag of a multiplication in flight and kills the row: the job
-ends in VERIFY instead of being retried. Row 65 now names
+ends in VERIFY instead of being retried. Row c65 now names
 ``test-top-fault:seq_frame``, which flips each frame register and expects the
 frame alarm, and that test kills it.
 
-Rows 62, 63 and 64 survived ``test-seq`` too. Its only flip of a step counter
+Rows c62, c63 and c64 survived ``test-seq`` too. Its only flip of a step counter
 is that of the doubling counter's copy (``upset-dbl``), and without the
 counter compare the microcode compare raises SEQ for it later on, so that
 case, which checks only the alarm source, still passed. No case made the two
 microcode words differ while the counters agreed, and none flipped the
-prepared descriptor. Row 62 now names ``test-top-fault:seq_issue``, whose
+prepared descriptor. Row c62 now names ``test-top-fault:seq_issue``, whose
 three flips of the prepared descriptor each expect SEQ reason 10 in the error
-log. On row 62's copy the first two flips leave no such entry, and the job of
+log. On row c62's copy the first two flips leave no such entry, and the job of
 the destination flip ends with FAULT. The third flips an opcode bit, so a NOP
 issues and lkb_seq's bound assertion ``a_no_nop`` stops the run, which
-``scripts/mutants.py`` records as the kill. Rows 63 and 64 keep ``test-seq``,
+``scripts/mutants.py`` records as the kill. Rows c63 and c64 keep ``test-seq``,
 which has eight new cases for them. The five ``flip-count`` cases flip one bit
 of the program counter, the doubling counter and the window counter of the
 main copy, and of the table counter and the program counter of the twin. The
@@ -815,14 +845,11 @@ destination at the main port. Each case waits for a cycle in which lkb_seq
 runs and neither issues nor commits (see the known issues for why), and
 expects exactly one SEQ alarm, with reason 1 for a counter and reason 8 for a
 microcode word, followed by the rollback and the result that ``gen_cases.py``
-computed with Python's ``pow``. On row 63's copy the microcode compare names
+computed with Python's ``pow``. On row c63's copy the microcode compare names
 four of the counter flips instead, two of those jobs then end with FAULT, and
-the flip of the twin's table counter raises no alarm at all. On row 64's copy
+the flip of the twin's table counter raises no alarm at all. On row c64's copy
 the two faults at the twin's port raise no alarm, and the descriptor compare
 (reason 10) names the fault at the main port.
-
-Row 72 is a drawn row of lkb_fmgr, the last one drawn, and it was run again on
-this change against ``test-fmgr``, which kills it.
 
 Coverage
 --------
@@ -1673,7 +1700,7 @@ not built yet, or a weakness found by a probe or by reasoning.
   ``formal-ci`` joined CI. The estimate from its parts is within the half
   hour aimed at on eight cores, but a cold run on two cores may come close to
   the 120-minute limit (see "CI time"). The largest items are the builds and
-  runs of ``coverage-ci`` and the 30 drawn mutant rows, each of which
+  runs of ``coverage-ci`` and the drawn mutant rows, each of which
   verilates its unit's testbench again.
 - Design review rows without a test: 11 (no layout times the SRAM path,
   because only one PE is laid out), C8 (the 4,095-cycle fallback for a
@@ -1681,7 +1708,7 @@ not built yet, or a weakness found by a probe or by reasoning.
   the lockstep copy (a stuck input net ahead of both copies of lkb_fadd,
   left to the checks outside the unit, by reasoning).
 - The ``csa_layers`` flip in each of the three high-part tree layers changes
-  no result. With the layer check off (checker mutant rows 48 to 50) it raises
+  no result. With the layer check off (checker mutant rows c48 to c50) it raises
   no alarm and the job ends correct, so those rows show only that the layer
   check fires on the flip. No test has a fault that the high-part layer
   checks alone catch and that would corrupt a result, and where the flipped
