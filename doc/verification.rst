@@ -781,7 +781,7 @@ c54    End check of a multiplication (A*B + Q*N = T*R)    ``test-resid-smoke``  
 c55    Residue prediction of a vector result              ``test-resid-smoke``                  killed by testbench
 c56    Residue of a written word at the encoder           ``test-resid-smoke``                  killed by testbench
 c57    Slot tag check of a read stream                    ``test-datapath-reduced:fault_tag``   killed by testbench
-c58    Lockstep compare of lkb_fadd                       ``test-fadd-smoke``                   killed by testbench
+c58    Lockstep compare of lkb_fadd                       ``test-fadd-smoke``                   killed by assertion
 c59    lkb_seq count of operations in flight, copy        ``test-seq``                          killed by testbench
 c60    lkb_seq verification flags and their copies        ``test-top-fault:seq_issue``          killed by testbench
 c61    lkb_seq flight records and their mirror            ``test-seq``                          killed by testbench
@@ -797,13 +797,13 @@ c70    Parity of the ring buffer                          ``mmarray_smoke-reduce
 c71    Ring buffer control and its copies                 ``mmarray_smoke-reduced``             killed by testbench
 =====  =================================================  ====================================  ==================================
 
-On this change every row that had not been run, and rows c62 to c64 with their
-new tests, were run one at a time with ``python3 scripts/mutants.py run
---group checkers``, the command behind ``make mutant-checker-run-<row>``, at
-most two side by side, and every one of these 18 rows is killed. The other 18
-rows keep the results of their earlier runs, which were not repeated, so all
-36 rows are killed. On the RTL itself ``csa_layers`` and ``seq_issue`` pass
-(``make top-fault-run-csa_layers top-fault-run-seq_issue``).
+``make mutants-checkers`` on the current RTL kills all 36 rows. It took 1 hour
+22 minutes on three jobs of a shared machine (161 minutes of CPU time),
+because nearly every row builds a reduced top-level or datapath model of its
+own. On the RTL itself every test that the rows name passes: the four fault
+tests (``make top-fault-run-csa_layers top-fault-run-seq_issue
+top-fault-run-seq_frame top-fault-run-fixpass_pe``), ``mmarray_smoke-reduced``
+and the unit tests that ``make mutants`` runs first.
 
 Rows c37 to c43 and c45 to c47 fail ``csa_layers`` on its check of the oldest
 error log entry, because without the layer's own check the first alarm of PE 1
@@ -814,7 +814,10 @@ correct result. We have not traced where the flipped bit is lost, so these
 three rows show that the layer check fires, but not that a fault it alone
 catches would corrupt a result. Row c56 fails the write path flip of
 ``test-resid-smoke``, which then sees no write alarm, and row c66 fails the
-``upset-win`` case of ``test-seq``, which then sees no alarm at all.
+``upset-win`` case of ``test-seq``, which then sees no alarm at all. Row c58
+is stopped by the bound assertion ``a_drop_alarms`` of lkb_fadd's hold
+checker, because a write on which the two copies disagree is then held back
+without a FADD alarm.
 
 Rows c60 and c65 survived ``test-seq``, the test first named for them. Its
 upsets do not reach the verification flags of an operation in flight (row
