@@ -85,10 +85,10 @@ Off    Name            Access  Reset        Fields
                                             (read-only, writes ignored); [1] LOCK: set when
                                             the engine locks, write 1 to clear
 0x14   FLUSH           RW      0            [3:0] DISCARDED, queued jobs discarded by the last
-                                            zeroize or lock (read-only); [4] RUNNING, a job
-                                            was running when the flush happened (read-only);
-                                            [31] VALID: set by a flush, write 1 to clear the
-                                            whole register
+                                            zeroize or lock (read-only); [4] RUNNING, 1
+                                            exactly when the flush leaves a CANCEL record to
+                                            follow (read-only); [31] VALID: set by a flush,
+                                            write 1 to clear the whole register
 0x20   JOB_DESC0       RW      0            [3:0] OPCODE; [4] KEY_SLOT; [6:5] IO_SLOT;
                                             [31:16] TAG
 0x24   JOB_DESC1       RW      0            [12:0] NBITS
@@ -115,11 +115,14 @@ Off    Name            Access  Reset        Fields
 
 Bits outside the listed fields are ignored on write and read as zero. A read
 of a write-only register (CTRL, JOB_SUBMIT, CQ_POP) returns zero with OKAY. A
-write to ABORT_THRESH whose bits 7:0 are zero is refused with SLVERR. CTRL.ZEROIZE is ignored
-while the sweep runs or the engine is locked (answered OKAY). A write to
-CQ_POP while the completion queue is empty is answered with SLVERR. A read
-of CQ_HEAD0 or CQ_HEAD1 has no side effect, and both read zero while the
-queue is empty.
+write to ABORT_THRESH whose bits 7:0 are zero is refused with SLVERR. An abort
+after which ABORT_COUNT is at or above ABORT_THRESH locks the engine, and a
+write of ABORT_THRESH alone never locks. ABORT_COUNT counts an abort when it is
+decided, before the job's output region is cleared and its record pushed.
+CTRL.ZEROIZE is ignored while the sweep runs or the engine is locked (answered
+OKAY). A write to CQ_POP while the completion queue is empty is answered with
+SLVERR. A read of CQ_HEAD0 or CQ_HEAD1 has no side effect, and both read zero
+while the queue is empty.
 
 Jobs
 ----
@@ -208,7 +211,8 @@ Code    Name      Abort  Meaning
 ======  ========  =====  =================================================================
 
 On any status other than OK the output region of the job's I/O slot reads as
-zero (it is cleared before the record is pushed) and stays closed.
+zero and stays closed. It is cleared before the record is pushed, or by the
+sweep when a zeroize or lock ends the job.
 
 Interrupt
 ~~~~~~~~~
@@ -260,10 +264,13 @@ Output region of a closed slot                                           0, SLVE
 =======================================================================  ==========  ===============
 
 A write beat whose strobes are not all set (all clear included) is refused
-(not written, SLVERR). A beat that has not reached HB when a sweep starts is
-answered with SLVERR: a write beat is not written and a read beat returns
-zero. A write burst is answered with one B response, SLVERR if any beat was
-refused and OKAY otherwise. Bursts are taken one read burst and one write burst at a time, and
+(not written, SLVERR). A sweep closes HB to the window one cycle before
+STATUS.SWEEP rises. Every beat of a write or read burst that has not reached
+HB by then is refused (SLVERR, a write beat is not written and a read beat
+returns zero), including a beat that arrives after the sweep has ended. The
+next AW or AR starts a burst that is checked as usual. A write burst is
+answered with one B response, SLVERR if any beat was refused and OKAY
+otherwise. Bursts are taken one read burst and one write burst at a time, and
 responses carry the burst's ID in order. A double-bit SECDED error on a read
 beat returns zero data with SLVERR for that beat and counts in ECC_UNCORR.
 
@@ -273,8 +280,7 @@ Output regions
 An output region opens when its job completes with status OK, before the
 completion record becomes visible. It closes when a later job naming that I/O
 slot starts, when a sweep starts (zeroize, lock), and at reset. The state is
-sampled for every beat when the beat is issued to HB, so a read burst that
-meets the start of a sweep returns SLVERR on its remaining beats.
+sampled for every beat when the beat is issued to HB.
 
 Where requests meet
 -------------------
@@ -298,19 +304,36 @@ sweep or while locked
 Job ready to start while the completion queue is    The job waits until software pops a record.
 full
 Zeroize or lock during a job                        The job stops with no commit and no
-                                                    release. It completes with CANCEL, the
+                                                    release and completes with CANCEL. The
                                                     queued jobs are discarded and counted in
                                                     FLUSH, every output region closes, and the
                                                     sweep runs. Records already in the
                                                     completion queue stay.
-Zeroize or lock with the completion queue full      The cancelled record of the running job
-                                                    still fits, because a job starts only with
-                                                    room for its record.
+Zeroize once the abort of the running job is        The job completes with its abort status
+decided (counted in ABORT_COUNT by the cycle of     (FAULT or VERIFY) and stays counted, also
+the CTRL write's BVALID)                            while it clears its output region, because
+                                                    a CANCEL would let a zeroize hide an abort
+                                                    from ABORT_THRESH. The rest is as in the
+                                                    row above.
+Zeroize as the running job completes                A job whose record is in the completion
+                                                    queue when FLUSH.VALID is set keeps it.
+                                                    Otherwise its record (CANCEL, or its abort
+                                                    status) enters the queue one cycle after
+                                                    FLUSH.VALID is set.
+Zeroize or lock with the completion queue full      The record of the running job still fits,
+                                                    because a job starts only with room for
+                                                    its record.
 Zeroize written during the sweep or while locked    Ignored.
-Abort that reaches ABORT_THRESH                     The job completes with its abort status,
-                                                    then the engine locks: the queued jobs are
-                                                    discarded, every bank is zeroized and every
-                                                    submission is refused until reset.
+Abort that reaches ABORT_THRESH                     The job completes with its abort status
+                                                    and the engine locks. The queued jobs are
+                                                    discarded, every bank is zeroized and
+                                                    every submission is refused until reset.
+                                                    After the sweep the AXI4 window works as
+                                                    usual while locked. LOCKED and ABORT_COUNT
+                                                    change two cycles before the record enters
+                                                    the completion queue, and FLUSH.VALID,
+                                                    STATUS.SWEEP and the lock interrupt one
+                                                    cycle before it.
 ==================================================  ==========================================
 
 Error log
