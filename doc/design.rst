@@ -66,7 +66,21 @@ of every bank in 2,048 cycles and owns every bank port while it runs
 (``sweep_busy`` is high). While ``sweep_busy`` is high lkb_seq takes no job,
 lkb_resid holds every slot tag invalid and lkb_regs refuses submission and holds
 the AXI4 window's READY signals low. The zeroize command and a lock start the
-same sweep through ``sweep_req``.
+same sweep through ``sweep_req``, and lkb_opmem refuses the host port already
+in the cycle of the request.
+
+A window burst can outlive the sweep. The master may hold back the rest of a
+write burst whose AW was taken before it, or leave a read burst waiting for
+RREADY, and those beats would then reach the swept bank once ``sweep_busy``
+falls. The window therefore sets ``wr_swept_reg`` or ``rd_swept_reg`` when a
+sweep meets an active burst of that direction, and refuses every remaining
+beat of the burst like an out-of-range one. The next AW or AR clears the flag.
+
+A zeroize or lock also pulses ``cancel`` and ``seq_stop`` from lkb_fmgr.
+lkb_regs empties the job queue in that cycle and loads FLUSH with the queue
+level and with lkb_seq's ``stop_cancels``, which is high exactly when the stop
+ends the running job with CANCEL (see Release, under the sequencer).
+RUNNING therefore tells software whether a CANCEL record is still to come.
 
 Memory
 ------
@@ -194,7 +208,7 @@ Slot clear
 ``clr_req`` with a bank, first row and row count makes lkb_opmem write zero
 rows there, one per cycle, outside lkb_fadd and the retry path. ``clr_busy``
 is high from the request until the last row is written. lkb_seq uses it to
-clear the output slot on every ending other than success.
+clear the output slot on every ending other than success and a stop.
 
 Slots and tags
 --------------
@@ -1298,7 +1312,8 @@ The result is written into the job's output slot first. For RSA_CRT the
 verification reads S back from that slot. lkb_seq opens the slot
 (``slot_open``) only after the compare succeeds and its count of committed
 operations equals the count that the lengths give. Every other ending clears
-the output slot with the slot-clear writer before the completion is pushed.
+the output slot with the slot-clear writer before the completion is pushed,
+except a stop, which leaves the slot to the sweep that follows it.
 MONTMUL and MODEXP release by copying the canonical result from its working
 slot (slot 12) into the output slot and comparing the output slot against the
 working slot with CMP. Both streams are tag-checked, and a mismatch ends the
@@ -1310,6 +1325,17 @@ rely on it: a retry that arrives after a failed compare ends the job with
 status VERIFY and a cleared slot instead of rolling back, because the
 rollback would land after the failed compare and the program could still
 reach its release. An abort that arrives together with a retry wins.
+
+A stop (``seq_stop``, from a zeroize or a lock) wins over everything else.
+From any state but IDLE and DONE lkb_seq goes to DONE in the next cycle, with
+no commit, no release and no slot clear, because the sweep that follows clears
+every bank. The job normally completes with CANCEL. It keeps FAULT or VERIFY
+when the stop comes with ``op_abort`` (the abort that reaches the lock
+threshold) or finds that status already held in CLEAR or CLRW, because
+lkb_fmgr counts an abort when it decides it, and a CANCEL would hide the abort
+from the threshold. A stop in DONE leaves the record as it is.
+``stop_cancels`` is high in exactly the cycles in which a stop ends the job
+with CANCEL, and lkb_regs loads FLUSH.RUNNING from it.
 
 The R^2 slots (58, 60 and 62) hold R^2·2^(-32) mod N of their context, which
 brings an s-word value into Montgomery form with one MM. The entry-0 slots of
@@ -1493,8 +1519,9 @@ Sequencer alarm                   Roll lkb_seq back, count as a failure of the o
 No progress for 8,191 cycles      Flush, then abort the job with status FAULT
 during a job (below)
 Every abort                       Abort counter + 1; at the threshold, lock
-Zeroize command or lock           Stop lkb_seq, cancel the running and queued jobs,
-                                  sweep every bank, hold submission until the sweep ends
+Zeroize command or lock           Stop lkb_seq, discard the queued jobs, sweep every
+                                  bank, refuse submission until the sweep ends (zeroize)
+                                  or until reset (lock)
 ================================  ======================================================
 
 Only the PE sources can retire a PE. Every alarm and every action goes into

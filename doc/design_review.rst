@@ -92,7 +92,8 @@ Architecture review
        keys, and a submission in the first cycle after reset raced the sweep.
      - High
      - Zeroize and lock stop the sequencer and cancel the running and queued
-       jobs with a status that is not an abort. The sweep owns every port and
+       jobs with a status that is not an abort, except a running job whose
+       abort has already been decided (Z2). The sweep owns every port and
        submission is refused until it ends.
      - ``test-regs`` ``first_cycle_after_reset`` and ``submit_at_sweep_end``;
        ``test-opmem`` ``reset`` and ``sweep`` (access in the first cycle after
@@ -104,8 +105,8 @@ Architecture review
        of S readable next to a fault status.
      - Medium
      - A verification mismatch is an abort. Every ending other than success
-       clears the output slot before the completion, and the slot reads as zero
-       until then.
+       clears the output slot before the completion, or leaves it to the sweep
+       after a zeroize or lock, and the slot reads as zero until then.
      - ``test-fmgr`` (VERIFY aborts and counts toward the lock);
        ``test-top`` ``abort`` (a wrong dp ends in VERIFY); ``test-top-fault``
        ``abort_lock`` and ``abort_release``.
@@ -844,3 +845,49 @@ were worked through the RTL before they landed.
        of the schedules.
      - ``make lint``; every test of ``test-datapath-reduced``,
        ``test-datapath-full``, ``test-top-fault`` and ``test-top-retry``
+
+
+Zeroize and lock at the edges of a burst or a job
+-------------------------------------------------
+
+A zeroize or a lock can meet a window burst that is only partly through, or
+a job in its last cycles. These cases were worked through the RTL after the
+window and the flush had landed, and each failed as the row says before its
+fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 28 26
+
+   * - No.
+     - Case and outcome before the fix
+     - Severity
+     - Fix
+     - Covered by
+   * - Z1
+     - An AXI4 write burst whose AW was taken before a zeroize sends its
+       remaining W beats after the sweep, for example one beat to E of key
+       slot 0. The window refused beats only while the sweep ran, so the
+       beats were written into the swept bank and the burst got OKAY, and the
+       next MODEXP used that exponent. A read burst that waited for RREADY
+       over the whole sweep returned data with OKAY on the beats issued after
+       it. A lock does the same.
+     - High
+     - The window sets a flag per direction when a sweep meets an active
+       burst and clears it with the next AW or AR. Every remaining beat of
+       that burst is refused with SLVERR, and a write beat is not written.
+     - ``test-regs`` ``sweep_mid_write`` and ``sweep_read_stalled``
+   * - Z2
+     - FLUSH.RUNNING followed lkb_seq's busy, which is still high in the
+       cycle of the record and when the stop of a lock comes with its abort.
+       A job that aborted at ABORT_THRESH = 1 gave its FAULT or VERIFY record
+       with FLUSH at 0x80000010, and software waiting for the CANCEL record
+       waited for ever. A zeroize after lkb_fmgr had decided and counted an
+       abort, while lkb_seq cleared the output slot, turned the record into
+       CANCEL with ABORT_COUNT one higher.
+     - Medium
+     - A job whose abort has been decided keeps FAULT or VERIFY through a
+       stop. lkb_seq tells lkb_regs in the cycle of the stop whether it ends
+       the job with CANCEL, and RUNNING is loaded from that.
+     - ``test-seq`` (a stop 0 to 68 cycles after an abort keeps FAULT, and
+       every record that a stop ends is checked against the CANCEL flag)
