@@ -925,8 +925,8 @@ their next values, the lane selects, the read requests, the N' operand
 registers, the flags, ``vec_branch``, ``vec_high`` and the write path after the
 lane compare (check stage, row packer and write register). It reads the
 copies' output ports themselves, so a stuck output flop of a copy is seen too.
-The second copy doubles the unit: ``make synth-fadd`` gives 12,232 cells for
-each copy and 729 for the compare, the phase vote and the held write described
+The second copy doubles the unit: ``make synth-fadd`` gives 12,337 cells for
+each copy and 918 for the compare, the phase vote and the held write described
 below.
 
 =====================================================  ==========================================
@@ -951,8 +951,8 @@ Cycle  Copies                                         lkb_fadd port
 t      Both copies emit write k, the compare reads
        it
 t+1    Copies emit write k+1                          Write k goes out if the compare
-                                                      of cycle t passed and the held
-                                                      addresses agree, else it is
+                                                      of cycle t passed and the two
+                                                      held writes agree, else it is
                                                       dropped and FADD is raised
 t+2    Last write emitted at t+1, copies pulse        Write k+1
        ``done``
@@ -960,15 +960,16 @@ t+3                                                   ``done``
 =====  =============================================  =================================
 
 The compare that gates a write covers its request, bank, row, side and data.
-The address half of the check copy's write is held as well, next to the main
-copy's, and the two are compared again at the port. A flip in the hold
-register's request, bank, row or side therefore also stops the write, and
-FADD follows a cycle later. A flip of the held data is not seen inside
-lkb_fadd. lkb_resid's write-path residue sees it at ``op_end``, as it sees any
-word that is corrupted at the port. A dropped write is never made up. Its
-operation is not committed, because the compare alarm reaches lkb_fmgr four
-cycles before the commit, and the retry writes every row of the destination
-again.
+The check copy's write is held as well, data included, next to the main
+copy's, and the two are compared again at the port (``hold_split``). A flip or
+a stuck bit in either hold register therefore also stops the write, and FADD
+follows a cycle later. We need the data half as well because NINV has no
+residue prediction, so a wrong N' written past the compare would be committed
+before any check outside lkb_fadd saw it. A split of the held write is treated
+like shared control and flushes both chains. A dropped write is never made
+up. Its operation is not committed, because the compare alarm reaches
+lkb_fmgr four cycles before the commit, and the retry writes every row of the
+destination again.
 Note that a dropped row of zero residue is invisible to lkb_resid, so the
 compare alarm, not the residue, is what stops such an operation.
 
@@ -992,11 +993,12 @@ cycle after ``op_end``. The compare of an operation's last write is registered
 at t+2 in the table above and the commit comes at t+6 at the earliest. Two
 bound checkers watch this. ``lkb_fadd_hold_chk`` asserts that every write at
 the port was emitted alike by both copies in the cycle before, leaves exactly
-as they emitted it, and does not follow a flush, and that ``done`` is the
-copies' ``done`` of the cycle before. ``lkb_fadd_commit_chk`` asserts that no
-``op_commit`` comes within two cycles of a write of its chain by either copy,
-which is the least margin at which lkb_fmgr has the compare alarm in hand
-when it decides the commit.
+as they emitted it, and does not follow a flush, that a held write of either
+copy that does not go out raises an alarm in its own cycle or the next, and
+that ``done`` is the copies' ``done`` of the cycle before.
+``lkb_fadd_commit_chk`` asserts that no ``op_commit`` comes within two cycles
+of a write of its chain by either copy, which is the least margin at which
+lkb_fmgr has the compare alarm in hand when it decides the commit.
 
 The alarm of the compare is a ``FADD`` record with the chain and slot of the
 check copy's write, or of its A read, or else its ``done_chain``, and word 0.

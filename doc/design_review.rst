@@ -658,12 +658,16 @@ compare.
        ``lkb_fadd_hold_chk`` in every test of ``test-top``
    * - H2
      - A flip in the hold register itself comes after the compare. A wrong
-       request, bank, row or side would send the write astray unseen.
+       request, bank, row or side would send the write astray unseen, and
+       wrong data would reach the bank. NINV has no residue prediction, so a
+       wrong N' was committed before any alarm.
      - Medium
-     - The check copy's held address is compared with the held write at the
-       port, which stops the write and raises FADD a cycle later. Held data
-       is left to lkb_resid's write-path residue (known issue).
-     - ``test-fadd-smoke`` (flip of the held data caught by RES_MUL)
+     - The check copy's write is held as well, data included, and compared
+       with the held write at the port, which stops the write and raises FADD
+       a cycle later.
+     - ``test-fadd-smoke`` (held data and held row of either copy, and an
+       NINV with held data bit 40 flipped and bit 59 stuck: FADD before
+       op_end, no row written); ``test-top-fault`` ``fadd_hold``
    * - H3
      - The extra cycle could let a commit overtake the compare of its last
        write, or shift the write past lkb_resid's end check.

@@ -624,8 +624,8 @@ other chain has an operation in flight is not credited, because lkb_fmgr
 then lets the other chain commit. The report gives the alarm sources of each
 detected fault, with a count per source.
 
-lkb_fadd runs as two copies in lockstep (``design.rst``). On the final RTL
-(commit 942b5d8) the netlist has 167,048 faults in lkb_fadd, 134,132 after
+lkb_fadd runs as two copies in lockstep (``design.rst``). On the RTL of
+commit 942b5d8 the netlist has 167,048 faults in lkb_fadd, 134,132 after
 collapsing. ``make detect-fadd`` with ``DETECT_JOBS=1`` was run on this
 whole list and did not finish. It was stopped after 72 minutes with one of
 its 33 batches done: 4,095 faults, 3% of the list. On them the coverage is
@@ -640,8 +640,13 @@ the copies' compare:
   ``bank5_word1_wdata[27]`` wrong in cycle 2,249, consumed in cycle 2,251
 
 Neither raised an alarm in time. With 52 faults that corrupt a result, the
-sample is too small to give the coverage of the whole list, but the two
-misses show a weakness of the held write (known issues).
+sample is too small to give the coverage of the whole list. Both misses lie
+in the main copy's held write data, which that RTL did not hold a second
+time. The check copy's write data is now held beside it and compared at the
+port, so a write whose two held copies differ is dropped and raises FADD
+(``design.rst``, vector unit). ``test-fadd-smoke`` makes the two faults on an
+NINV write (bit 40 flipped, bit 59 stuck) and expects FADD before ``op_end``
+and no row written. ``make detect-fadd`` has not been run since that change.
 
 An earlier sample ran on the RTL before the last timing change of lkb_fadd.
 On a random sample of 24,570 of its 132,116 collapsed
@@ -1490,10 +1495,11 @@ not built yet, or a weakness found by a probe or by reasoning.
   without its failure being counted (found by reasoning, no test).
 - These alarms are not tied to one chain and still flush both
   multiplications in flight: SEQ, VERIFY, ARR_CTL other than the result word
-  parity, lkb_fadd's guard and the copy compare of anything but the written
-  data, NINV, clash, ECC on lkb_fadd and exponent reads, a fix word with no
-  fix pass, errors of a PE between passes on registers other than its
-  operand words while both schedules run, and a retry that retires a PE.
+  parity, lkb_fadd's guard, the copy compare of anything but the written
+  data and a split of the held write, NINV, clash, ECC on lkb_fadd and
+  exponent reads, a fix word with no fix pass, errors of a PE between passes
+  on registers other than its operand words while both schedules run, and a
+  retry that retires a PE.
   Both multiplications are issued again and overlap as before, so the cost
   stays near one multiplication: 143 cycles at s = 32 and 235 at s = 64 at
   the worst fault point (``test-datapath-full``, ``chainsrc``). That figure
@@ -1517,15 +1523,16 @@ not built yet, or a weakness found by a probe or by reasoning.
   flip has committed, and on the 2.5% of converged runs that are carried to
   the end. A run shifted by an odd number of cycles never converges, because
   the phase bits stay in the digest, so it runs to the end.
-- ``make detect-fadd`` did not finish on the whole list of the final RTL
-  (commit 942b5d8). It simulated 4,095 of the 134,132 collapsed faults before
+- ``make detect-fadd`` did not finish on the whole list of the RTL of
+  commit 942b5d8. It simulated 4,095 of the 134,132 collapsed faults before
   it was stopped, and on them the coverage is 96.15% (50 of 52), below the
   99% target. Both misses are stuck outputs of the held write data register
   (``u_fadd.wr_data`` bits 40 and 59), after the copies' compare, and
   corrupt a bank write with no alarm before the next commit decision. The
-  coverage of 100.00% measured earlier comes from a random sample of 24,570
-  faults on the RTL before the
-  last timing changes of lkb_fadd (the zero detect of the lanes, the PRODNT
+  held data is now compared with the check copy's at the port, and
+  ``make detect-fadd`` has not been run since. The coverage of 100.00%
+  measured earlier comes from a random sample of 24,570 faults on the RTL
+  before the last timing changes of lkb_fadd (the zero detect of the lanes, the PRODNT
   bit and the held write). ``make detect-sample`` has not been run on the
   held write either. The whole list was run only by the earlier harness that
   simulated lkb_fadd alone. The harness credits neither an alarm that names one chain
@@ -1536,10 +1543,6 @@ not built yet, or a weakness found by a probe or by reasoning.
   has no test with two multiplications in flight. A stuck input net ahead of
   both copies (a ``rd_data`` bit, for example) corrupts both alike and is
   seen only by lkb_resid.
-- A flip of the data in lkb_fadd's hold register, after the copies' compare,
-  reaches the bank and is seen only by lkb_resid's write-path residue at
-  ``op_end`` (``test-fadd-smoke``). The held request, bank, row and side are
-  checked against the check copy's held address at the port.
 - ``make detect-pe`` did not finish on the whole list of the final RTL
   (commit 942b5d8). It simulated 57,294 of the 308,458 collapsed faults (a
   random sample) before it was stopped, so the PE's coverage of 99.95% is
@@ -1577,7 +1580,7 @@ not built yet, or a weakness found by a probe or by reasoning.
   against the architecture's estimate of about 300,000 for the whole array.
   The kept checker of the product tree (28,024 cells) is larger than the
   tree it checks (12,641). lkb_fadd doubles with its second
-  copy, from about 12,200 to 25,193 cells (``make synth-fadd``).
+  copy, from about 12,300 to 25,592 cells (``make synth-fadd``).
 - The layout of one PE (``make pnr``, ``doc/synthesis.rst``) was run once,
   on the PE before its local checks were added, and its result is given
   there. The top level is not laid out, and hold is checked only in the PE's
