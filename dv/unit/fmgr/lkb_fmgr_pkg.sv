@@ -232,8 +232,9 @@ package lkb_fmgr_pkg;
       for (int c = 0; c < 2; c++) begin
         if (!fail[c]) continue;
         if (fails[c] + 1 >= MaxFailures) give_up = 1;
-        else if (fails[c] == 1 && orig_valid[c] && is_pe(al[first[c]].src) &&
-                 al[first[c]].pe == orig[c].pe)
+        else if (fails[c] == 1 && orig_valid[c] && is_pe(
+                al[first[c]].src
+            ) && al[first[c]].pe == orig[c].pe)
           need[c] = 1;
       end
       for (int c = 0; c < 2; c++) begin
@@ -511,7 +512,7 @@ package lkb_fmgr_pkg;
       pending.push_back(second);
       pending_log_only.push_back(1);
       tick();
-      vif.alarm_valid = 0;
+      vif.alarm_valid  = 0;
       vif.alarm2_valid = 0;
     endtask
 
@@ -623,6 +624,7 @@ package lkb_fmgr_pkg;
       test_lock();
       test_lock_saturate();
       test_zeroize();
+      test_zeroize_at_lock();
       test_log();
       test_seq_alarm();
       test_first_alarm();
@@ -809,8 +811,8 @@ package lkb_fmgr_pkg;
       env.issue(0);
       env.issue(1);
       env.tick(2);
-      env.fire_pair(mk(`LKB_ASRC_PE_CSA, 0, pe_at(1), 8'd3, 8'd4, 16'h0001),
-                    mk(`LKB_ASRC_PE_REG, 1, pe_at(0), 8'd6, 8'd4, 16'h0009), at);
+      env.fire_pair(mk(`LKB_ASRC_PE_CSA, 0, pe_at(1), 8'd3, 8'd4, 16'h0001), mk(
+                    `LKB_ASRC_PE_REG, 1, pe_at(0), 8'd6, 8'd4, 16'h0009), at);
       env.end_op(0, 1);
       env.end_op(1, 1);
       env.settle("pair of records");
@@ -826,8 +828,8 @@ package lkb_fmgr_pkg;
       env.issue(1);
       env.tick(2);
       for (int k = 0; k < 9; k++)
-        env.fire_pair(mk(`LKB_ASRC_PE_PASS, 1, pe_at(0), 8'(k), 8'd1, 16'h0002),
-                      mk(`LKB_ASRC_PE_CSA, 0, pe_at(1), 8'(k + 1), 8'd1, 16'h0008), at);
+        env.fire_pair(mk(`LKB_ASRC_PE_PASS, 1, pe_at(0), 8'(k), 8'd1, 16'h0002), mk(
+                      `LKB_ASRC_PE_CSA, 0, pe_at(1), 8'(k + 1), 8'd1, 16'h0008), at);
       env.end_op(0, 1);
       env.end_op(1, 1);
       env.settle("pairs past the log depth");
@@ -964,6 +966,55 @@ package lkb_fmgr_pkg;
       env.check_state("zeroize during flush");
       env.min_drain = 0;
       env.max_drain = 20;
+    endtask
+
+    // A zeroize in each cycle around an abort that reaches the threshold, written as
+    // lkb_regs passes it on (not while locked). Up to the cycle of the decision it voids the
+    // event and nothing is counted. After it the engine is locked, the log holds the abort and
+    // LOCK, and it takes nothing more.
+    task automatic test_zeroize_at_lock();
+      bus_alarm_t list[$];
+      int at;
+      bit voided;
+      bit saw_void;
+      bit saw_lock;
+      saw_void = 0;
+      saw_lock = 0;
+      for (int d = 0; d < 40 && !saw_lock; d++) begin
+        env.reset();
+        env.set_thresh(1);
+        env.job_start(16'h0B00 | 16'(d));
+        env.issue(0);
+        list.delete();
+        list.push_back('{BUS_SEQ, mk(`LKB_ASRC_VERIFY, 0, 0, 0, 0, 16'h00F0)});
+        env.fire(list, at);
+        env.tick(d);
+        voided = !env.vif.locked;
+        env.vif.zeroize_cmd = voided;
+        env.tick();
+        env.vif.zeroize_cmd = 0;
+        env.tick(40);
+        if (voided) begin
+          saw_void = 1;
+          model.alarms(env.pending, 1);
+          model.zeroize();
+        end else begin
+          saw_lock = 1;
+          model.alarms(env.pending);
+        end
+        env.pending.delete();
+        env.seen.delete();
+        model.exp.delete();
+        env.check_state($sformatf("zeroize %0d cycles after the alarm of a locking abort", d));
+        env.fire1(BUS_ARR, mk(`LKB_ASRC_PE_CSA, 0, 0, 1));
+        env.tick(40);
+        model.alarms(env.pending);
+        env.pending.delete();
+        env.seen.delete();
+        model.exp.delete();
+        env.check_state($sformatf("alarm after the zeroize at %0d cycles", d));
+      end
+      env.check(saw_void && saw_lock, "the zeroize did not cross the decision of the abort");
     endtask
 
     task automatic test_log();
@@ -1124,9 +1175,10 @@ package lkb_fmgr_pkg;
       env.vif.elog_sel = 0;
       env.tick();
       entry = env.vif.elog_data;
-      env.check(entry[`LKB_ELOG_ACT] == `LKB_ACT_ABORT && entry[`LKB_ELOG_SRC] == `LKB_ASRC_NONE &&
-                entry[`LKB_ELOG_TAG] == 16'h1515, $sformatf(
-                "progress limit: log entry %h, ABORT with no source expected", entry));
+      env.check(
+          entry[`LKB_ELOG_ACT] == `LKB_ACT_ABORT && entry[`LKB_ELOG_SRC] == `LKB_ASRC_NONE &&
+                entry[`LKB_ELOG_TAG] == 16'h1515,
+          $sformatf("progress limit: log entry %h, ABORT with no source expected", entry));
 
       // Progress in time keeps the job going
       env.vif.progress_check_off = 0;
@@ -1290,7 +1342,7 @@ package lkb_fmgr_pkg;
       env.vif.alarm_valid[BUS_ARR] = 1;
       env.vif.alarm[BUS_ARR] = al[0];
       env.end_op(1, 1);
-      env.vif.alarm_one = 0;
+      env.vif.alarm_one   = 0;
       env.vif.alarm_valid = 0;
       env.tick(3);
       env.end_op(0, 1);
@@ -1344,7 +1396,11 @@ package lkb_fmgr_pkg;
     task automatic test_chain_sources();
       bus_e buses[5] = '{BUS_ARR, BUS_ARR, BUS_ARR, BUS_RESID, BUS_MEM};
       bit [3:0] sources[5] = '{
-          `LKB_ASRC_RING, `LKB_ASRC_FEED, `LKB_ASRC_FIXBUS, `LKB_ASRC_RES_TAG, `LKB_ASRC_ECC
+          `LKB_ASRC_RING,
+          `LKB_ASRC_FEED,
+          `LKB_ASRC_FIXBUS,
+          `LKB_ASRC_RES_TAG,
+          `LKB_ASRC_ECC
       };
       alarm_t al[$];
       bus_alarm_t list[$];
