@@ -948,9 +948,9 @@ class lkb_fault_tests extends lkb_tests;
     end
   endtask
 
-  // Reset in mid-job zeroizes working memory
+  // Reset in mid-job zeroizes working memory, also when rst_n is low for one cycle only
 
-  task test_reset_sweep();
+  task test_reset_sweep(int reset_cycles = 4);
     lkb_key modulus = modulus_key(env.max_bits, 32 * env.max_words + 64);
     lkb_job running;
     int polls = 0;
@@ -974,9 +974,9 @@ class lkb_fault_tests extends lkb_tests;
         lkb_fault_ctl::bank_dirty[0] + lkb_fault_ctl::bank_dirty[1] != 0 &&
                           lkb_fault_ctl::bank_dirty[`LKB_BANK_HB] != 0,
         "working banks and HB empty before the reset, the check would prove nothing");
-    env.reset(4);
+    env.reset(reset_cycles);
     env.wait_sweep();
-    expect_swept("sweep after a reset in mid-job");
+    expect_swept($sformatf("sweep after a reset of %0d cycles in mid-job", reset_cycles));
     check_inputs_zero(0, 8);
     for (int slot = 0; slot < 4; slot++) env.read_output(slot, 4, "after the reset");
   endtask
@@ -1839,6 +1839,7 @@ class lkb_fault_tests extends lkb_tests;
       "selects": test_selects();
       "selects_crt": test_selects_crt();
       "reset_sweep": test_reset_sweep();
+      "reset_sweep_short": test_reset_sweep(1);
       "fixbus_perm": test_fixbus_perm();
       "fixpass_pe": test_fixpass_pe();
       "fixin_pe": test_fixin_pe();

@@ -71,6 +71,7 @@ package lkb_tb_pkg;
   `include "lkb_fault_tests.svh"
   `include "lkb_perf_tests.svh"
   `include "lkb_retry_tests.svh"
+  `include "lkb_sweep_tests.svh"
 `ifdef LKB_CAMPAIGN
   `include "lkb_camp_tests.svh"
 `endif

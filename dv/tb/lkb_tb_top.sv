@@ -135,7 +135,7 @@ module lkb_tb_top;
 `ifdef LKB_CAMPAIGN
     lkb_camp_tests tests;
 `else
-    lkb_retry_tests tests;
+    lkb_sweep_tests tests;
 `endif
     automatic string test_name = "crt";
     automatic string cases_dir = "dv/tests/cases";

@@ -914,9 +914,12 @@ class lkb_tests;
     lkb_report::check(data[2], $sformatf("not locked after the third abort (STATUS 0x%08x)", data));
     env.expect_reg(`LKB_REG_INT_STATUS, 32'h2, 2, "INT_STATUS.LOCK");
     check_irq(1, "lock interrupt");
+
+    // The aborted job kept its VERIFY record, so no CANCEL record follows and RUNNING is 0
     env.read_reg(`LKB_REG_FLUSH, flush);
-    lkb_report::check(flush[31] && flush[4] && flush[3:0] == 2, $sformatf(
-                      "FLUSH 0x%08x after the lock", flush));
+    lkb_report::check(flush == 32'h8000_0002, $sformatf(
+                      "FLUSH 0x%08x after the lock, expected 0x80000002", flush));
+    env.expect_reg(`LKB_REG_CQ_HEAD0, 32'h8000_0000, 0, "a record after the aborted job's");
     env.reg_write(`LKB_REG_JOB_SUBMIT, 1, resp);
     lkb_report::check(resp == RESP_SLVERR, "submit while locked accepted");
     env.write_reg(`LKB_REG_INT_STATUS, 2);

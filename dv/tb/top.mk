@@ -30,6 +30,9 @@ TOP_FAULT_TESTS += seq_erow
 TOP_RETRY_TESTS += retry_two_transients
 TOP_REDUCED_TESTS += exp_lengths first_cycle
 TOP_FAULT_TESTS += seq_ckpt retire_third sched_state
+TOP_REDUCED_TESTS += sweep_write_zeroize sweep_write_lock sweep_read flush_abort flush_job_end \
+  flush_abort_end lock_order short_reset short_reset_busy
+TOP_FAULT_TESTS += reset_sweep_short
 
 # Cycle watchdogs; a test still running at its limit fails
 TOP_WATCHDOG_reduced := 4000000
