@@ -257,7 +257,18 @@ Target                         Contents
                                lengths, corner cases, random jobs, queue, zeroize,
                                reset, interrupt, window, aborts and lock, accesses
                                held across the end of a zeroize and a lock sweep
-                               (``first_access``). In the full
+                               (``first_access``). Window bursts whose remaining
+                               beats meet a zeroize or a lock sweep
+                               (``sweep_write_zeroize``, ``sweep_write_lock``,
+                               ``sweep_read``), a zeroize stepped one cycle at a
+                               time across the end of an OK and of a FAULT job,
+                               with the record, FLUSH.RUNNING and ABORT_COUNT
+                               compared (``flush_job_end``, ``flush_abort_end``),
+                               the FLUSH of a lock after an abort
+                               (``flush_abort``, ``lock_order``), and a reset of
+                               one cycle from power-up and in mid-traffic
+                               followed by jobs against the model
+                               (``short_reset``, ``short_reset_busy``). In the full
                                build: the 2,048-bit multiplication target, RSA-1024
                                and RSA-2048 signatures.
 ``test-top-fault``             Fault injection at the top level through hierarchical
@@ -277,7 +288,9 @@ Target                         Contents
                                link word 0, valid flags and word counts, aborts and
                                lock, and a flip in every checked carry-save layer
                                of a PE, which must raise the carry-save alarm
-                               first.
+                               first. The reset sweep in mid-job is run after a
+                               reset of four cycles and of one (``reset_sweep``,
+                               ``reset_sweep_short``).
 ``test-top-retry``             The retry of one chain at the top level, written
                                from the specification: a sequencer alarm around
                                the retry, PE errors of both chains in one cycle
@@ -1483,6 +1496,14 @@ Known issues
 
 Each line is a test that fails, a target that is missed, a feature that is
 not built yet, or a weakness found by a probe or by reasoning.
+
+- ``test-top`` ``lock_order`` fails. With ABORT_THRESH = 1, a MONTMUL with
+  an even modulus or an RSA_CRT job with dp + 1 is submitted and STATUS is
+  read back to back. The first read that shows LOCKED also shows BUSY and an
+  empty completion queue (0x00000005 and 0x00000007), although the job
+  should complete with its abort status before the engine locks. The record
+  shows in the next read, two cycles later, and carries FAULT or VERIFY, and
+  FLUSH.RUNNING reads 0.
 
 - When PE errors of both chains arrive in one cycle, both are logged, but
   only the chain of the array's first record counts the failure towards its

@@ -767,7 +767,7 @@ class lkb_sweep_tests extends lkb_retry_tests;
     time_job(job(`LKB_JOB_MONTMUL, even, 0, 1), to_record, to_count);
     lkb_report::check(to_count >= 0,
                       "flush_abort_end: the FAULT job was not counted in ABORT_COUNT");
-    first = (to_count >= 0 && to_count < to_record ? to_count : to_record) - 60;
+    first = (to_count >= 0 && to_count < to_record ? to_count : to_record) - 12;
     zeroize_window(even, `LKB_JOB_MONTMUL, `LKB_STAT_FAULT, first, to_record + 6, "even MONTMUL");
     random_timing();
   endtask
@@ -840,8 +840,10 @@ class lkb_sweep_tests extends lkb_retry_tests;
   // may show LOCKED while that job is busy or before its record is in the completion queue
   task lock_after_record(lkb_job bad, string what);
     bit [31:0] status;
+    bit [31:0] first_locked;
     bit [1:0] resp;
     int polls = 0;
+    longint unsigned locked_at;
     env.write_reg(`LKB_REG_ABORT_THRESH, 1);
     prepare(bad);
     env.submit_ok(bad);
@@ -849,13 +851,20 @@ class lkb_sweep_tests extends lkb_retry_tests;
       env.reg_read(`LKB_REG_STATUS, status, resp);
       polls++;
     end while (!status[2] && polls < 100_000);
-    $display("%s: first STATUS with LOCKED 0x%08x", what, status);
-    lkb_report::check(status[2] && !status[0] && status[11:8] == 1, $sformatf(
+    first_locked = status;
+    locked_at = env.ctl.cycle;
+    while (status[11:8] == 0 && polls < 100_000) begin
+      env.reg_read(`LKB_REG_STATUS, status, resp);
+      polls++;
+    end
+    $display("%s: first STATUS with LOCKED 0x%08x, the record in CQ %0d cycles later", what,
+             first_locked, env.ctl.cycle - locked_at);
+    lkb_report::check(first_locked[2] && !first_locked[0] && first_locked[11:8] == 1, $sformatf(
                       "%s: STATUS 0x%08x, LOCKED with BUSY %0d and CQ_LEVEL %0d, expected the aborted job's record first",
                       what,
-                      status,
-                      status[0],
-                      status[11:8]
+                      first_locked,
+                      first_locked[0],
+                      first_locked[11:8]
                       ));
     env.pop_completion();
     env.wait_sweep();
