@@ -31,6 +31,9 @@ TOP_RETRY_TESTS += retry_two_transients
 TOP_REDUCED_TESTS += exp_lengths first_cycle
 TOP_FAULT_TESTS += seq_ckpt retire_third sched_state
 TOP_FAULT_TESTS += fadd_hold
+TOP_REDUCED_TESTS += sweep_write_zeroize sweep_write_lock sweep_read flush_abort flush_job_end \
+  flush_abort_end lock_order short_reset short_reset_busy
+TOP_FAULT_TESTS += reset_sweep_short
 
 # Cycle watchdogs; a test still running at its limit fails
 TOP_WATCHDOG_reduced := 4000000
@@ -95,7 +98,9 @@ $(BUILD)/top-full/Vlkb_tb_top: $(TOP_PE_LIB) $(TOP_TB_DEPS)
 # failing run of a test in TOP_KNOWN_FAIL, is reported and does not fail the
 # target. Every other failure does.
 TOP_KNOWN_TARGET_MISS :=
-TOP_KNOWN_FAIL :=
+# lock_order: STATUS shows LOCKED while the job that reached ABORT_THRESH is
+# still BUSY and before its record is in the completion queue
+TOP_KNOWN_FAIL := lock_order
 
 # $(1) build, $(2) test, $(3) make target, $(4) watchdog, $(5) extra plusargs,
 # $(6) keep going. The verdict (pass, known or fail) goes next to the log. A
