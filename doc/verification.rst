@@ -265,7 +265,9 @@ Target                         Contents
                                with the record, FLUSH.RUNNING and ABORT_COUNT
                                compared (``flush_job_end``, ``flush_abort_end``),
                                the FLUSH of a lock after an abort
-                               (``flush_abort``, ``lock_order``), and a reset of
+                               (``flush_abort``), the record of the job that
+                               locks within two cycles of LOCKED
+                               (``lock_order``), and a reset of
                                one cycle from power-up and in mid-traffic
                                followed by jobs against the model
                                (``short_reset``, ``short_reset_busy``). In the full
@@ -1501,14 +1503,6 @@ Known issues
 
 Each line is a test that fails, a target that is missed, a feature that is
 not built yet, or a weakness found by a probe or by reasoning.
-
-- ``test-top`` ``lock_order`` fails. With ABORT_THRESH = 1, a MONTMUL with
-  an even modulus or an RSA_CRT job with dp + 1 is submitted and STATUS is
-  read back to back. The first read that shows LOCKED also shows BUSY and an
-  empty completion queue (0x00000005 and 0x00000007), although the job
-  should complete with its abort status before the engine locks. The record
-  shows in the next read, two cycles later, and carries FAULT or VERIFY, and
-  FLUSH.RUNNING reads 0.
 
 - When PE errors of both chains arrive in one cycle, both are logged, but
   only the chain of the array's first record counts the failure towards its

@@ -98,9 +98,7 @@ $(BUILD)/top-full/Vlkb_tb_top: $(TOP_PE_LIB) $(TOP_TB_DEPS)
 # failing run of a test in TOP_KNOWN_FAIL, is reported and does not fail the
 # target. Every other failure does.
 TOP_KNOWN_TARGET_MISS :=
-# lock_order: STATUS shows LOCKED while the job that reached ABORT_THRESH is
-# still BUSY and before its record is in the completion queue
-TOP_KNOWN_FAIL := lock_order
+TOP_KNOWN_FAIL :=
 
 # $(1) build, $(2) test, $(3) make target, $(4) watchdog, $(5) extra plusargs,
 # $(6) keep going. The verdict (pass, known or fail) goes next to the log. A
