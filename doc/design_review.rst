@@ -880,7 +880,9 @@ fix.
      - The window sets a flag per direction when a sweep meets an active
        burst and clears it with the next AW or AR. Every remaining beat of
        that burst is refused with SLVERR, and a write beat is not written.
-     - ``test-regs`` ``sweep_mid_write`` and ``sweep_read_stalled``
+     - ``test-top`` ``sweep_write_zeroize``, ``sweep_write_lock`` and
+       ``sweep_read``; ``test-regs`` ``sweep_mid_write`` and
+       ``sweep_read_stalled``
    * - Z2
      - FLUSH.RUNNING followed lkb_seq's busy, which is still high in the
        cycle of the record and when the stop of a lock comes with its abort.
@@ -893,5 +895,20 @@ fix.
      - A job whose abort has been decided keeps FAULT or VERIFY through a
        stop. lkb_seq tells lkb_regs in the cycle of the stop whether it ends
        the job with CANCEL, and RUNNING is loaded from that.
-     - ``test-seq`` (a stop 0 to 68 cycles after an abort keeps FAULT, and
-       every record that a stop ends is checked against the CANCEL flag)
+     - ``test-top`` ``flush_abort``, ``flush_job_end``, ``flush_abort_end``
+       and ``lock_order``; ``test-seq`` (a stop 0 to 68 cycles after an abort
+       keeps FAULT, and every record that a stop ends is checked against the
+       CANCEL flag); ``test-fmgr`` (a zeroize in every cycle up to the
+       decision of an abort that locks)
+   * - Z3
+     - rst_n low for exactly one cycle is a legal reset. In the first cycle
+       after it, bound assertions that look back with ``$past``,
+       ``$changed``, ``$stable`` or ``$rose`` compared against the reset
+       cycle, whose sampled values are those from before the reset, and
+       ``a_retire_idle``, ``a_flags_hold`` or ``a_ctx_timing`` failed
+       although the design was right.
+     - Low
+     - Every checker with such a look-back keeps a flag that is set one cycle
+       out of reset and disables the property until then.
+     - ``test-top`` ``short_reset`` and ``short_reset_busy``;
+       ``test-top-fault`` ``reset_sweep_short``
