@@ -40,11 +40,13 @@ are OKAY (0) or SLVERR (2).
 Reset
 -----
 
-There is one clock domain and one reset. While ``rst_n`` is low, every READY
-and VALID output is low and ``irq`` is low. Reset clears every register to the
-value in the register table, empties both queues, closes every output slot,
-clears the retired-PE mask, the abort counter and the error log, and unlocks
-the engine.
+There is one clock domain and one reset. ``rst_n`` must come from a flop
+clocked by ``clk`` (the reset synchronizer, outside the block) and reach the
+port at least 20 ps and at most 125 ps after the rising edge of ``clk``. While
+``rst_n`` is low, every READY and VALID output is low and ``irq`` is low.
+Reset clears every register to the value in the register table, empties both
+queues, closes every output slot, clears the retired-PE mask, the abort
+counter and the error log, and unlocks the engine.
 
 In the first cycle after reset ends, the zeroization sweep starts. It writes
 zero to every word of every bank (HB included, so keys and operands are lost)

@@ -34,16 +34,19 @@ The targets need ``FLOW_HOME``. They write into ``build/syn/<design>/`` (the
 reduced build into ``build/syn-reduced/lkb_top/``) and clear that folder first,
 because the flow does not notice a changed keep list. After synthesis
 ``syn/sta.tcl`` writes ``timing.txt`` (worst and total negative slack,
-endpoint counts, macro slacks), ``timing.txt.failing`` (every failing
-endpoint), ``timing.txt.groups`` (the worst path into every register group,
-with the bit index and the PE index folded, so ``out_acc_reg`` of all PEs is
-one line) and ``timing.txt.paths`` (full reports of the 40 worst groups, of
-the worst group of every unit, of the macro paths and of the retirement
-modes). ``scripts/syn_report.py`` then prints the cells of every module and,
-for every unit, its cells, worst slack, failing endpoints and worst path.
-Last, ``scripts/syn_check.py`` runs the netlist check. A target fails if a
-report is missing, a line cannot be parsed, the worst slack is negative or
-the netlist check fails. The netlist check runs even when timing has failed.
+endpoint counts, macro slacks, and the endpoints behind ``rst_n`` with the
+worst of them and the worst into an output), ``timing.txt.failing`` (every
+failing endpoint), ``timing.txt.groups`` (the worst path into every register
+group, with the bit index and the PE index folded, so ``out_acc_reg`` of all
+PEs is one line) and ``timing.txt.paths`` (full reports of the 40 worst
+groups, of the worst group of every unit, of the macro paths, of the two
+reset paths and of the retirement modes). ``scripts/syn_report.py`` then
+prints the cells of every module and, for every unit, its cells, worst slack,
+failing endpoints and worst path, and then the reset figures. Last,
+``scripts/syn_check.py`` runs the netlist check. A target fails if a report
+is missing, a line cannot be parsed, no path from ``rst_n`` is timed (for
+``lkb_top``, also none into an output), the worst slack is negative or the
+netlist check fails. The netlist check runs even when timing has failed.
 
 Flow settings
 -------------
@@ -190,14 +193,36 @@ separate maximum and minimum delays on every port. Inputs arrive at most 30%
 and at least 5% into the cycle, and outputs must be stable 30% of the cycle
 before the edge and held 5% after it.
 
-``syn/constraint_pe.sdc`` constrains one PE as it sits in the ring. Every PE
-input comes from a register of the upstream PE or of the array, so an input
-gets 60 ps of clock-to-output delay (20 ps minimum), and every output goes to a
-register, so it gets a 40 ps setup budget. The bypass around a retired PE is
-timed only in the designs that contain the array.
+``rst_n`` has a budget of its own. It comes from the integrator's reset
+synchronizer, a flop on ``clk`` next to the port, and reaches the port between
+20 ps and 125 ps after the edge (``doc/interface.rst``, Reset). Inside the
+block it goes to the reset of nearly every register, about 21,000 endpoints
+in the reduced build. The tree that will drive them is built at placement,
+and the top level is not placed, so we time the net as ideal and give it its
+arrival at the leaves of that tree. The maximum is 125 ps plus 500 ps for the
+tree, 625 ps in all, which is the 30% of the cycle that every other input
+gets. The minimum is the 20 ps at the port, because a tree only makes the
+reset later. The 500 ps is our allowance for a tree across the whole die at
+the slow corner, where the clock tree of one PE alone takes 251 to 320 ps
+(Layout of one PE, below). Nothing checks it until the top level is laid out.
 
-There is one timing exception. Before placement the reset net has no buffer
-tree, so ``syn/sta.tcl`` false-paths ``rst_n`` and times data pins only.
+OpenSTA accepts ``set_ideal_network`` but ignores it, so the SDC gives
+``rst_n`` a 50 ps input transition instead of a driving cell, and
+``syn/sta.tcl`` gives the buffers and inverters that synthesis put on the net
+(1,267 in the reduced build) zero delay and the same slew. Timing then starts
+at the first gate that does logic, and every path from ``rst_n`` is timed as a
+real path: into the reset of every register, through the AND gates into the
+READY and VALID outputs of both ports and ``irq`` against the output budget,
+and through the window's grants and the job queue's ``job_valid`` into
+lkb_opmem and lkb_seq. There is no timing exception.
+
+``syn/constraint_pe.sdc`` constrains one PE as it sits in the ring. Every PE
+data input comes from a register of the upstream PE or of the array, so it
+gets 60 ps of clock-to-output delay (20 ps minimum), and every output goes to
+a register, so it gets a 40 ps setup budget. ``rst_n`` reaches a PE through
+the top-level reset tree, so it gets the top level's 625 ps and 20 ps on the
+same ideal net. The bypass around a retired PE is timed only in the designs
+that contain the array.
 
 ``syn/sta.tcl`` also reports the worst path of two retirement modes, with
 the ``retired`` pins of the PEs held constant by case analysis: no PE retired,
@@ -362,7 +387,8 @@ All 86,655 endpoints meet 480 MHz at the slow corner before placement, and
 every row of the netlist check passes. This run is of the RTL with the
 retirement mask copies, the held write of lkb_fadd and the PE-local checks,
 before the synchronous resets added for the gate-level check, the state copy
-of the schedulers and the progress limit of lkb_fmgr. It took 2 hours 44
+of the schedulers and the progress limit of lkb_fmgr. It did not time the
+paths from ``rst_n``, so its figures leave them out. It took 2 hours 44
 minutes of wall time on a heavily loaded machine (35 minutes of CPU time) and
 7.2 GB of memory. The mask copies took the paths from the mask off the top of
 the list: the worst path outside the PEs now runs inside the array, from a
@@ -417,12 +443,19 @@ report gives both checks at both corners. The SDC puts the ring link wire
 between two PEs into the port budgets on both sides: an input arrives 50 ps
 of clock-to-output plus 150 ps of wire after the edge at most and 20 ps at
 least, and an output must reach the pins 150 ps of wire plus 40 ps of setup
-before the edge, and be held 10 ps after it. The edge these delays count from
-is the clock at a flop of the block (``-reference_pin`` on the clock pin of
-the first register by name), not the ideal edge at the ``clk`` port. In the
-ring the neighbouring PE launches and captures through a clock tree like this
-one, so after clock tree synthesis the port budgets move with the insertion
-delay of the corner being timed, and before it the two edges are the same.
+before the edge, and be held 10 ps after it. ``rst_n`` is timed there like
+every other input, at most 200 ps and at least 20 ps after the edge, with a
+BUFx2 driving the port. The flow buffers the net inside the PE like any
+other, and those buffers are timed as real cells. This differs from the top
+level's reset budget (Constraints, above), which lets ``rst_n`` reach the
+leaves up to 625 ps after the edge, so the layout checks the PE's reset paths
+against an earlier arrival than the top level allows (``verification.rst``,
+Known issues). The edge these delays count from is the clock
+at a flop of the block (``-reference_pin`` on the clock pin of the first
+register by name), not the ideal edge at the ``clk`` port. In the ring the
+neighbouring PE launches and captures through a clock tree like this one, so
+after clock tree synthesis the port budgets move with the insertion delay of
+the corner being timed, and before it the two edges are the same.
 After the flow, ``syn/pnr_corners.tcl`` times the routed block with the
 extracted parasitics and writes worst and total negative slack, failing
 endpoints and power per corner, cell area against the core and the count of

@@ -87,11 +87,34 @@ def count_down(name, times):
 
 count_down(design, 1)
 
-values = dict(line.split(None, 1) for line in open(timing) if line.strip())
-for key in ("wns_ps", "tns_ps", "endpoints", "failing_endpoints"):
+values = {}
+for line in open(timing):
+    fields = line.split(None, 1)
+    if len(fields) == 1:
+        print(f"unparsed line in {timing}: {line.strip()}")
+        sys.exit(1)
+    if fields:
+        values[fields[0]] = fields[1]
+
+
+def timing_value(key, kind):
     if key not in values:
         print(f"{key} missing from {timing}")
         sys.exit(1)
+    text = values[key].strip()
+    if kind is str:
+        return text
+    try:
+        return kind(text)
+    except ValueError:
+        print(f"unparsed {key} in {timing}: {text}")
+        sys.exit(1)
+
+
+wns = timing_value("wns_ps", float)
+tns = timing_value("tns_ps", float)
+endpoint_count = timing_value("endpoints", int)
+failing_count = timing_value("failing_endpoints", int)
 
 rows = []
 for line in open(groups):
@@ -108,8 +131,8 @@ for line in open(failing_file):
         print(f"unparsed line in {failing_file}: {line.strip()}")
         sys.exit(1)
     failing_ends.append(fields[1])
-if len(failing_ends) != int(values["failing_endpoints"]):
-    print(f"{failing_file} lists {len(failing_ends)} endpoints, {timing} counts {values['failing_endpoints'].strip()}")
+if len(failing_ends) != failing_count:
+    print(f"{failing_file} lists {len(failing_ends)} endpoints, {timing} counts {failing_count}")
     sys.exit(1)
 
 # Units are the instances in the design module
@@ -167,28 +190,50 @@ print("worst register groups")
 for slack, group, start, end in rows[:25]:
     print(f"  {slack:>9.1f}  {group}  (from {start})")
 
+if design == "lkb_top" and "macros" not in values:
+    print(f"no SRAM macro figures in {timing}")
+    sys.exit(1)
 if "macros" in values:
     print()
-    print(f"{values['macros'].strip()} SRAM macros")
+    print(f"{timing_value('macros', int)} SRAM macros")
     for label in ("macro_out", "macro_in"):
-        if f"{label}_ps" not in values:
-            print(f"{label}_ps missing from {timing}")
-            sys.exit(1)
-        if values[f"{label}_ps"].strip() == "none":
+        if timing_value(f"{label}_ps", str) == "none":
             print(f"no timed {label} path in {timing}")
             sys.exit(1)
-        print(f"  {label:<10}{float(values[label + '_ps']):>9.1f}  {values[label + '_path'].strip()}")
+        print(f"  {label:<10}{timing_value(label + '_ps', float):>9.1f}  {timing_value(label + '_path', str)}")
 
+# Reset paths
+reset_ideal = timing_value("reset_ideal_cells", int)
+reset_count = timing_value("reset_endpoints", int)
+reset_found = {}
+for label in ("reset", "reset_out"):
+    if timing_value(f"{label}_ps", str) == "none":
+        continue
+    reset_found[label] = (timing_value(f"{label}_ps", float), timing_value(f"{label}_path", str))
+if reset_count == 0 or "reset" not in reset_found:
+    print(f"no timed path from rst_n in {timing}")
+    sys.exit(1)
+if design == "lkb_top" and "reset_out" not in reset_found:
+    print(f"no timed path from rst_n to an output in {timing}")
+    sys.exit(1)
+print()
+print(f"rst_n reaches {reset_count} endpoints through {reset_ideal} ideal buffers and inverters")
+for label, text in (("reset", "worst"), ("reset_out", "outputs")):
+    if label in reset_found:
+        print(f"  {text:<10}{reset_found[label][0]:>9.1f}  {reset_found[label][1]}")
+
+# Retirement modes (report only)
 for mode, text in (("none", "no PE retired"), ("four", "PEs 8 to 11 retired")):
-    if f"mode_{mode}_wns_ps" in values:
-        print(f"mode {text} (report only): worst slack {values['mode_' + mode + '_wns_ps'].strip()} ps, "
-              f"total negative slack {values['mode_' + mode + '_tns_ps'].strip()} ps, "
-              f"{values['mode_' + mode + '_path'].strip()}")
+    if design != "lkb_top" and f"mode_{mode}_wns_ps" not in values:
+        continue
+    print(f"mode {text} (report only): worst slack {timing_value(f'mode_{mode}_wns_ps', float)} ps, "
+          f"total negative slack {timing_value(f'mode_{mode}_tns_ps', float)} ps, "
+          f"{timing_value(f'mode_{mode}_path', str)}")
 
 print()
-print(f"worst slack {values['wns_ps'].strip()} ps, total negative slack {values['tns_ps'].strip()} ps "
+print(f"worst slack {wns} ps, total negative slack {tns} ps "
       f"at {values.get('clock_period_ps', '?').strip()} ps, "
-      f"{values['failing_endpoints'].strip()} of {values['endpoints'].strip()} endpoints failing")
-if float(values["wns_ps"]) < 0:
+      f"{failing_count} of {endpoint_count} endpoints failing")
+if wns < 0:
     print("timing not met")
     sys.exit(1)

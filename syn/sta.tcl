@@ -8,10 +8,34 @@ read_verilog $::env(NETLIST)
 link_design $::env(TOP)
 read_sdc $::env(SDC)
 
-# Reset is unbuffered before placement, so its fanout is not timed here.
-# Only data pins are timed until the reset tree exists.
-if {[llength [get_ports -quiet rst_n]] > 0} {
-  set_false_path -from [get_ports rst_n]
+# Ideal reset network
+# The SDC times rst_n at the leaves of a reset tree that placement has not
+# built yet. OpenSTA ignores set_ideal_network, so the buffers and inverters
+# that synthesis put on the net get zero delay and the port's slew here, and
+# timing starts at the first gate that does logic.
+set reset_port [get_ports rst_n]
+set reset_slew [get_property $reset_port slew_max]
+set reset_ideal 0
+set front $reset_port
+while {[llength $front] > 0} {
+  set next {}
+  foreach pin [get_fanout -from $front -flat -pin_levels 1] {
+    if {[$pin is_top_level_port] || [get_property $pin direction] ne "input"} {
+      continue
+    }
+    set inst [$pin instance]
+    set cell [$inst liberty_cell]
+    if {$cell eq "NULL" || !([$cell is_buffer] || [$cell is_inverter])} {
+      continue
+    }
+    foreach out [get_pins -of_objects $inst -filter "direction == output"] {
+      set_assigned_delay -cell -from $pin -to $out 0
+      set_assigned_transition $reset_slew $out
+      lappend next $out
+    }
+    incr reset_ideal
+  }
+  set front $next
 }
 
 # Register group of an endpoint: bit index, Yosys cell suffix and PE index
@@ -131,6 +155,43 @@ if {[llength $macros] > 0} {
       sta::report_path_ends [list $path_end]
       sta::redirect_file_end
     }
+  }
+}
+
+# Reset paths: every endpoint behind rst_n, the worst of them and the worst
+# into an output port. Each search deletes the path ends of the one before,
+# so every path is written out before the next search.
+set reset_ends [find_timing_paths -path_delay max -from $reset_port \
+  -group_path_count 10000000 -endpoint_path_count 1 -unique_paths_to_endpoint]
+set reset_worst ""
+foreach path_end $reset_ends {
+  if {$reset_worst eq "" || [get_property $path_end slack] < [get_property $reset_worst slack]} {
+    set reset_worst $path_end
+  }
+}
+set fh [open $report a]
+puts $fh "reset_ideal_cells $reset_ideal"
+puts $fh "reset_endpoints [llength $reset_ends]"
+close $fh
+unset reset_ends
+foreach label {reset reset_out} {
+  if {$label eq "reset_out"} {
+    set path_end [lindex [find_timing_paths -path_delay max -from $reset_port -to [all_outputs]] 0]
+  } else {
+    set path_end $reset_worst
+  }
+  set fh [open $report a]
+  if {$path_end eq ""} {
+    puts $fh "${label}_ps none"
+  } else {
+    puts $fh "${label}_ps [format %.1f [get_property $path_end slack]]"
+    puts $fh "${label}_path [get_full_name [get_property $path_end startpoint]] -> [get_full_name [get_property $path_end endpoint]]"
+  }
+  close $fh
+  if {$path_end ne ""} {
+    sta::redirect_file_append_begin $report.paths
+    sta::report_path_ends [list $path_end]
+    sta::redirect_file_end
   }
 }
 
