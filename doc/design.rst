@@ -911,8 +911,8 @@ their next values, the lane selects, the read requests, the N' operand
 registers, the flags, ``vec_branch``, ``vec_high`` and the write path after the
 lane compare (check stage, row packer and write register). It reads the
 copies' output ports themselves, so a stuck output flop of a copy is seen too.
-The second copy doubles the unit: ``make synth-fadd`` gives 12,232 cells for
-each copy and 729 for the compare, the phase vote and the held write described
+The second copy doubles the unit: ``make synth-fadd`` gives 12,337 cells for
+each copy and 918 for the compare, the phase vote and the held write described
 below.
 
 =====================================================  ==========================================

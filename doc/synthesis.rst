@@ -20,6 +20,8 @@ Target                    What it does
 ``make synth-pe``         Synthesizes one ``lkb_mmpe`` with ``syn/constraint_pe.sdc``
                           and times it. About 4 to 6 minutes of synthesis, nearly
                           all of it ABC on the partial-product tree.
+``make synth-fadd``       Synthesizes ``lkb_fadd`` alone with ``syn/constraint.sdc``
+                          and times it. About 2 minutes.
 ``make synth-reduced``    Synthesizes ``lkb_top`` of the reduced build (4 PEs,
                           MAX_WORDS 16) with ``syn/constraint.sdc`` and times it.
                           About 9 to 16 minutes. It has every unit, so it is the
@@ -196,8 +198,8 @@ before the edge and held 5% after it.
 ``rst_n`` has a budget of its own. It comes from the integrator's reset
 synchronizer, a flop on ``clk`` next to the port, and reaches the port between
 20 ps and 125 ps after the edge (``doc/interface.rst``, Reset). Inside the
-block it goes to the reset of nearly every register, about 21,000 endpoints
-in the reduced build. The tree that will drive them is built at placement,
+block it reaches 20,862 endpoints in the reduced build, the synchronous reset
+of nearly every register among them. The tree that will drive them is built at placement,
 and the top level is not placed, so we time the net as ideal and give it its
 arrival at the leaves of that tree. The maximum is 125 ps plus 500 ps for the
 tree, 625 ps in all, which is the 30% of the cycle that every other input
@@ -209,7 +211,7 @@ the slow corner, where the clock tree of one PE alone takes 251 to 320 ps
 OpenSTA accepts ``set_ideal_network`` but ignores it, so the SDC gives
 ``rst_n`` a 50 ps input transition instead of a driving cell, and
 ``syn/sta.tcl`` gives the buffers and inverters that synthesis put on the net
-(1,267 in the reduced build) zero delay and the same slew. Timing then starts
+(1,286 in the reduced build) zero delay and the same slew. Timing then starts
 at the first gate that does logic, and every path from ``rst_n`` is timed as a
 real path: into the reset of every register, through the AND gates into the
 READY and VALID outputs of both ports and ``irq`` against the output budget,
@@ -235,13 +237,10 @@ sign-off. Only the worst path of each mode is searched, so they cost little.
 Results
 -------
 
-The figures below were measured with the PE split into its control, residue
-and checker modules, the registered retirement bypass, the two schedules of
-the array, the sequencer with its twin counters and SECDED-held job state,
-the vector residue prediction and, in the reduced and full top level, the
-registered ring head. Timing before placement has no wire delay
-and an ideal clock, and hold is not checked. The machine was heavily loaded
-during these runs, so the run times are longer than usual.
+Every run below is of the current RTL, with ``rst_n`` timed as above. Timing
+before placement has no wire delay, an ideal clock and an ideal reset tree,
+and hold is not checked. The machine was shared with other long runs, so the
+run times are longer than on an idle machine.
 
 One PE (``make synth-pe``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -249,49 +248,60 @@ One PE (``make synth-pe``)
 =====================  =======  ======================================================
 Part                   Cells    Contents
 =====================  =======  ======================================================
-lkb_mmpe, own logic    17,751   Registers, resolve adder, pass control, accumulate
+lkb_mmpe, own logic    17,605   Registers, resolve adder, pass control, accumulate
                                 stage, residue checks, register parities
-u_prod_tree            40,665   Both 32x32 partial-product arrays and their 64-row
-                                3:2 tree (12,641), and its checker (28,024)
+u_prod_tree            40,699   Both 32x32 partial-product arrays and their 64-row
+                                3:2 tree (12,675), and its checker (28,024)
 u_acc.u_acc_tree        1,581   Six-input accumulate tree (529) and its checker
 u_acc.u_hi_tree         1,102   Five-input tree of the carried high part (376) and
                                 its checker
 u_qadd_dup                591   Second quotient adder
 u_ctl_dup                 324   Complemented copy of the pass counters and word
                                 counts, and the valid flag predictions
-Total                  62,014
+Total                  61,902
 =====================  =======  ======================================================
 
 ===================  ==============================  =========  ============================
 Stage                Worst endpoint                  Slack ps   Start of the worst path
 ===================  ==============================  =========  ============================
-Checks               ``err_qadd``                      +172.6   ``fix_resolve_qf1``
-Product              ``prod_par_reg``                  +268.1   ``fix_on`` of the control
-Checks               ``group_err_reg`` of the          +340.7   ``fix_on`` of the control
+Product              ``prod_par_reg``                  +263.4   ``fix_on`` of the control
+Checks               ``group_err_reg`` of the          +334.9   ``fix_on`` of the control
                      product tree
-Residue              ``u_res.delta_reg``               +458.5   ``u_res.mul_a_reg``
-Accumulate           ``hi_par_reg``                    +613.9   ``fix_acc_t``
-Resolve              ``a_par_reg``                     +630.7   ``fix_resolve_qf1``
+Checks               ``err_qadd``                      +466.3   ``fix_resolve_qf1``
+Residue              ``u_res.delta_reg``               +524.0   ``u_res.mul_a_reg``
+Accumulate           ``hi_par_reg``                    +548.0   ``fix_acc_t``
+Resolve              ``a_par_reg``                     +561.7   ``fix_resolve_qf0``
+Reset                ``u_acc.delay_reg``              +1111.0   ``rst_n``
 ===================  ==============================  =========  ============================
 
-All 1,982 endpoints meet 2,083 ps, the worst by 172.6 ps. The worst path
-runs from ``fix_resolve_qf1`` through the buffered select of the adders'
-operands, the second quotient adder and the wide compare into ``err_qadd``. The PE-local
-checks (parity of the fix-pass quotient and of link word 0, the valid flag
-predictions and the word count copies) added 1,063 cells against the last
-documented run (60,951), about 1.7%, of which 159 are in ``u_ctl_dup``. The
-rest is within the spread of about 800 cells that the same RTL shows between
-runs, so the share of the checks themselves is not known exactly. The error
-flags of the new checks are not among the 20 worst register groups. The
-previous run of the PE had +241.5 ps, on the product register, and the PE's
-slack is known to move by about 200 ps between runs. All 21 rows of the
-netlist check that apply to the PE pass. Synthesis and timing take under 3
-minutes on an idle machine and took 14 on a heavily loaded one.
+All 1,991 endpoints meet 2,083 ps, the worst by 263.4 ps, on the path from
+``fix_on`` through the operand select and the product tree into the parity
+register of the product stage. ``rst_n`` reaches 1,324 of the endpoints
+through 28 buffers and inverters, which are timed as ideal, and its worst
+path has 1,111.0 ps to spare. All 21 rows of the netlist check that apply to
+the PE pass. The run is of the current RTL and took 8 minutes 31 seconds of
+wall time on a loaded machine (5 minutes of CPU time, 0.45 GB). The PE's
+slack moves by about 200 ps between runs of nearly the same RTL, because
+Yosys's generated names change and the PE then maps differently, so the
+order of the stages above can change from run to run.
 
 The keep list matters here. The same PE synthesized with an empty keep list
 (``make synth-pe SYN_KEEP=``) loses ``lkb_mmqadd`` and ``lkb_mmpe_ctl_dup``
 into the PE, and ``err_qadd`` is tied low again, so four rows of the netlist
 check fail.
+
+lkb_fadd alone (``make synth-fadd``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+lkb_fadd is synthesized alone with ``syn/constraint.sdc``. It has 25,592
+cells: 12,337 in each copy of ``lkb_fadd_core`` and 918 in lkb_fadd itself
+(the copy compare, the phase vote and the held write). All 3,356 endpoints
+meet timing, the worst by 280.4 ps, from the ``res_first`` input into the
+output parity register of both copies, and all 18 rows of the netlist check
+that apply to lkb_fadd pass. ``rst_n`` reaches 3,090 endpoints through
+209 buffers and inverters, and its worst path (into an alarm flag of the
+checking copy's output stage) has +1,035.3 ps. The run took 1 minute 28
+seconds (78 s of CPU time).
 
 Reduced top level (``make synth-reduced``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -300,60 +310,37 @@ Reduced top level (``make synth-reduced``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (4)               247,144    +185.4            0  ``mask_reg`` of the array into
-                                                           ``prod_par_reg`` of PE 1
-lkb_mmarray, own            30,524    +696.4            0  word count of schedule 0 into the
-                                                           second alarm record
-lkb_resid                   59,016    +424.7            0  ``opc_reg`` of lkb_fadd to the
+lkb_mmpe (4)               249,096    +199.1            0  ``mask_reg`` of the array into
+                                                           ``prod_par_reg`` of PE 2
+lkb_mmarray, own            30,620    +757.4            0  ``again_sel_reg`` of lkb_seq into
+                                                           a schedule's ``period_reg``
+lkb_resid                   59,747    +423.5            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_fadd (two copies)       25,386    +386.8            0  ``state_reg`` to the output parity
+lkb_fadd (two copies)       25,445    +388.3            0  ``state_reg`` to the output parity
                                                            of the checking copy
-lkb_seq                     16,894    +231.3            0  held loop count to ``ck0_par_reg``
-lkb_opmem                   14,494    +434.2            0  the held job word of lkb_seq to a
-                                                           bank's row register
-lkb_regs                    13,363    +307.3            0  a schedule's latency count to the
-                                                           write response of the AXI4 window
-lkb_fmgr                    13,523    +658.5            0  ``state_reg`` of lkb_seq to
-                                                           ``wait_reg``
-lkb_mask_copy (2)               46   +1804.1            0  copy to ``error`` of the array's
-                                                           copy
-Top-level ports                 53   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                      420,443    +185.4            0
+lkb_seq                     16,879    +129.8            0  held loop count to ``ck0_par_reg``
+lkb_opmem                   14,801    +551.3            0  a schedule's latency count to a
+                                                           bank's code register
+lkb_regs                    13,462    +401.5            0  a schedule's latency count to the
+                                                           read count of the AXI4 window
+lkb_fmgr                    13,483    +574.0            0  ``rst_n`` to ``oldest_reg``
+lkb_mask_copy (2)               46   +1350.7            0  ``rst_n`` to the twin register
+Top-level ports                 53    +671.5            0  ``rst_n`` to ``s_axi_arready``
+Total                      423,632    +129.8            0
 =====================  ===========  ========  ===========  =====================================
 
-All 27,370 endpoints meet timing, and every row of the netlist check passes,
-the state copy of each scheduler among them. This run is of the current RTL:
-the retirement mask copies, the resets added for the gate-level check, the
-state copy of the schedulers and the progress limit of lkb_fmgr. It took 31
-minutes on a loaded machine (19 minutes of CPU time). Both retirement modes
-give the plain run's worst slack. The SRAM macros have room: 1,081.3 ps on
-the worst path out of a macro and 1,825.5 ps on the worst path into one.
-
-The run before it, of the RTL with the mask copies but before those changes,
-gave +202.1 ps (419,120 cells, 27,066 endpoints, all 75 rows of the netlist
-check passing).
-
-No path from lkb_fmgr's mask leaves lkb_fmgr except the wires to the two
-copies. Each copy takes 23 cells, and nothing but a wire and the twin's
-inverter lies between the mask register and a copy. In the run with the copies
-and before the later changes, against the run before the copies, the paths
-into lkb_regs gained 92.3 ps and those into lkb_opmem 92.1 ps, and their worst
-paths started at the array's own ``mask_reg``. It feeds the compare with the array's copy that
-holds ``ready`` low after a change, and from ``ready`` the path runs through
-the issue decision of lkb_seq, the array's read request and the bank
-arbitration of lkb_opmem into a bank's code register and, through the host
-grant, into the read credit of the AXI4 window. That chain crosses the chip
-twice whatever starts it, and it stays until ``ready`` itself is registered in
-lkb_mmarray.
-
-The run before the copies (415,907 cells) gave
-+210.6 ps at the array's ``mask_reg`` into PE 0, +236.4 ps into the AXI4
-window and +350.1 ps into a bank's code register.
-
-The PE path's slack has moved between runs although the PE's RTL was the
-same: earlier runs of nearly the same RTL gave between -66.1 ps and +153.0 ps
-on the ring head path into PE 0, because Yosys's generated names change and
-the PE then maps differently (61,086 against 61,330 cells).
+All 27,441 endpoints meet timing, and all 88 rows of the netlist check pass.
+The worst path runs inside lkb_seq, from the SECDED-held loop count through
+its decoder, the window decoder and the next step state into the parity of
+checkpoint 0. ``rst_n`` reaches 20,862 endpoints through 1,286 buffers and
+inverters. Its worst path has +182.9 ps: from the reset gate of the job
+queue's ``job_valid`` in lkb_regs through the start decision of lkb_seq into
+the SECDED encoder of the held job word (``u_hold_job``). Its worst path into
+an output, through the AND gate into ``s_axi_arready``, has +671.5 ps. Both
+retirement modes give the plain run's worst slack. The SRAM macros have
+room: 1,044.9 ps on the worst path out of a macro and 1,825.5 ps on the
+worst path into one. The run took 20 minutes of wall time (19 minutes of CPU
+time, 1.5 GB).
 
 Full design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -480,13 +467,14 @@ into ``prod_par_reg``) then missed setup. Detailed routing left 11,144
 violations after its first iteration (iteration 0) and was stopped in the
 second.
 
-The second run, on the current PE with the port delays counted from a flop's
-clock pin and the looser floorplan, took 2 hours 30 minutes up to the end of
-the first detailed routing iteration on a machine whose load stood at 20 to
-30 on eight cores, and was stopped there to leave memory for the CI check.
+The second run, on the PE with its local checks but before the reset of
+``n_acc_reg``, with the port delays counted from a flop's clock pin and the
+looser floorplan, took 2 hours 30 minutes up to the end of the first
+detailed routing iteration on a machine whose load stood at 20 to 30 on
+eight cores, and was stopped there to leave memory for the CI check.
 
 =======================  ==========================================  ==========================================
-Stage                    First run (PE before its local checks)      Second run (current PE)
+Stage                    First run (PE before its local checks)      Second run
 =======================  ==========================================  ==========================================
 Placement                71,626 instances, 8,142.6 um2, 47.6% of     8,213 um2, 42% of the core
                          the core
@@ -533,7 +521,7 @@ Known issues
    the layout costs is not met, and the top level is not laid out to show
    what its own wires cost. The run is also of the RTL before the reset
    additions, the scheduler state copy and the progress limit.
-#. The PE is about 61,600 cells, so the 32 PEs of the full design are about
+#. The PE is about 61,900 cells, so the 32 PEs of the full design are about
    2 million cells. The checker of the product tree (28,024 cells) is now
    larger than the tree it checks.
 #. ``make pnr`` has not produced a routed PE (Layout of one PE, above).

@@ -1376,7 +1376,7 @@ Run                 Result                                     Run time
 ``gate-pe``, prod   1,181 rows compared, no mismatch, no X     253 s
 ``gate-pe``, qloop  497 rows compared, no mismatch, no X       221 s
 ``gate-pe``, flush  1,946 rows compared, no mismatch, no X     482 s
-``gate-top``        PASS, 2 jobs, 6,208 cycles, no X           823 s
+``gate-top``        PASS, 2 jobs, 6,208 cycles, no X           940 s
 ==================  =========================================  ============
 
 In the PE netlist 1,297 of the 1,665 flops are known after reset, and none of
@@ -1429,13 +1429,12 @@ functions.
 On the netlist of the current RTL, in which ``n_acc_reg`` of the PE has its
 synchronous reset too (below), ``gate-top`` passes. Both jobs (a 128-bit
 MONTMUL in 304 cycles and a 96-bit MODEXP in 3,657 cycles) completed with
-the results of the reference model. No output was X after reset, and 22,238
-of the netlist's 26,693 flops were known after reset and none of them was X
-later, in 6,208 cycles. The
-simulation took 823 s and the whole target 20 minutes 26 seconds with the
-monitor and the compile, after 31 minutes of ``make synth-reduced``, on a
-machine shared with a whole ``make ci``. ``gate-pe`` was not run again on
-the PE with that reset.
+the results of the reference model. No output was X after reset, and 22,304
+of the netlist's 26,759 flops were known after reset and none of them was X
+later, in 6,208 cycles. The simulation took 940 s and the whole target
+20 minutes 28 seconds with the monitor and the compile, after 20 minutes of
+``make synth-reduced``, on a machine shared with other long runs.
+``gate-pe`` was not run again on the PE with that reset.
 
 On the netlist with the other resets but not that one, ``gate-top`` failed
 later than before. No
@@ -1572,12 +1571,17 @@ not built yet, or a weakness found by a probe or by reasoning.
   (``doc/synthesis.rst``, Known issues). The PE's slack moves by about 200 ps
   between runs of nearly the same RTL, so the margin of one run is not
   reliable.
-- One PE synthesizes to about 62,000 cells (62,014 with the PE-local
-  checks, ``make synth-pe``), so the 32 PEs are about 2 million cells
-  against the architecture's estimate of about 300,000 for the whole array.
-  The kept checker of the product tree (28,024 cells) is larger than the
-  tree it checks (12,641). lkb_fadd doubles with its second
-  copy, from about 12,200 to 25,193 cells (``make synth-fadd``).
+- The layout of one PE (``make pnr``) times ``rst_n`` like its ring inputs,
+  at most 200 ps after the clock edge at the PE's port, while the top level's
+  reset budget lets it reach the leaves of the reset tree up to 625 ps after
+  the edge (``doc/synthesis.rst``, Constraints). The PE's reset paths are
+  timed at that later arrival only before placement (``make synth-pe``).
+- One PE synthesizes to about 62,000 cells (61,902, ``make synth-pe``), so
+  the 32 PEs are about 2 million cells against the architecture's estimate
+  of about 300,000 for the whole array. The kept checker of the product tree
+  (28,024 cells) is larger than the tree it checks (12,675). lkb_fadd
+  doubles with its second copy, from about 12,300 to 25,592 cells
+  (``make synth-fadd``).
 - The layout of one PE (``make pnr``, ``doc/synthesis.rst``) was run once,
   on the PE before its local checks were added, and its result is given
   there. The top level is not laid out, and hold is checked only in the PE's
