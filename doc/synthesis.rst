@@ -199,13 +199,13 @@ before the edge and held 5% after it.
 synchronizer, a flop on ``clk`` next to the port, and reaches the port between
 20 ps and 125 ps after the edge (``doc/interface.rst``, Reset). Inside the
 block it reaches 20,862 endpoints in the reduced build, the synchronous reset
-of nearly every register among them. The tree that will drive them is built at placement,
-and the top level is not placed, so we time the net as ideal and give it its
-arrival at the leaves of that tree. The maximum is 125 ps plus 500 ps for the
-tree, 625 ps in all, which is the 30% of the cycle that every other input
-gets. The minimum is the 20 ps at the port, because a tree only makes the
-reset later. The 500 ps is our allowance for a tree across the whole die at
-the slow corner, where the clock tree of one PE alone takes 251 to 320 ps
+of nearly every register among them. The tree that will drive them is built at
+placement, and the top level is not placed, so we time the net as ideal and
+give it its arrival at the leaves of that tree. The maximum is 125 ps plus
+500 ps for the tree, 625 ps in all, which is the 30% of the cycle that every
+other input gets. The minimum is the 20 ps at the port, because a tree only makes
+the reset later. The 500 ps is our allowance for a tree across the whole die
+at the slow corner, where the clock tree of one PE alone takes 251 to 320 ps
 (Layout of one PE, below). Nothing checks it until the top level is laid out.
 
 OpenSTA accepts ``set_ideal_network`` but ignores it, so the SDC gives
