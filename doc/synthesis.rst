@@ -349,67 +349,45 @@ Full design (``make synth``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (32)            1,988,288    +146.7            0  fix-bus register of the array into
+lkb_mmpe (32)            1,970,848    +129.1            0  fix-bus word of the ring into
                                                            ``prod_par_reg`` of PE 0
-lkb_mmarray, own            89,010    +206.1            0  word count of schedule 1 into the
+lkb_mmarray, own            87,998    +248.2            0  word count of schedule 0 into the
                                                            second alarm record
-lkb_resid                   60,070    +400.6            0  ``opc_reg`` of lkb_fadd to the
+lkb_resid                   60,071    +409.2            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_fadd (two copies)       25,488    +356.6            0  ``state_reg`` to the output parity
+lkb_fadd (two copies)       25,525    +364.3            0  ``state_reg`` to the output parity
                                                            of the checking copy
-lkb_seq                     16,769    +257.5            0  a held loop count to
-                                                           ``desc_bad_reg``
-lkb_opmem                   14,209    +383.8            0  the array's mask register to
-                                                           ``code_reg`` of a bank
-lkb_regs                    13,036    +248.6            0  the array's mask register to the
-                                                           read credit of the AXI4 window
-lkb_fmgr                    12,824    +638.5            0  the array's mask register to the
-                                                           retired mask of lkb_fmgr
-lkb_mask_copy (2)              350   +1739.3            0  mask copy to its own compare
-Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                    2,220,097    +146.7            0
+lkb_seq                     16,685    +187.6            0  ``rst_n`` through ``job_valid`` to
+                                                           the held job word
+lkb_opmem                   14,521    +441.0            0  the array's mask copy to a bank's
+                                                           row register
+lkb_regs                    13,499    +354.4            0  the array's mask copy to the read
+                                                           count of the AXI4 window
+lkb_fmgr                    13,111    +472.2            0  ``rst_n`` to ``orig_pe_reg``
+lkb_mask_copy (2)              350   +1340.8            0  ``rst_n`` to the compare flag
+Top-level ports                 53    +671.5            0  ``rst_n`` to ``s_axi_arready``
+Total                    2,202,661    +129.1            0
 =====================  ===========  ========  ===========  =====================================
 
-All 86,655 endpoints meet 480 MHz at the slow corner before placement, and
-every row of the netlist check passes. This run is of the RTL with the
-retirement mask copies, the held write of lkb_fadd and the PE-local checks,
-before the synchronous resets added for the gate-level check, the state copy
-of the schedulers and the progress limit of lkb_fmgr. It did not time the
-paths from ``rst_n``, so its figures leave them out. It took 2 hours 44
-minutes of wall time on a heavily loaded machine (35 minutes of CPU time) and
-7.2 GB of memory. The mask copies took the paths from the mask off the top of
-the list: the worst path outside the PEs now runs inside the array, from a
-schedule's word count into its second alarm record (+206.1 ps), and the paths
-into the AXI4 window gained 159.9 ps against the run below. Both retirement
-modes give the plain run's worst slack. The SRAM macros have room: 1,125.3 ps
-on the worst path out of a macro and 1,825.5 ps on the worst path into one.
+All 86,747 endpoints meet 480 MHz at the slow corner before placement, and
+all 88 rows of the netlist check pass. The run is of the current RTL. It took
+33 minutes 43 seconds of wall time on a loaded machine (33 minutes of CPU
+time, 17 of them in Yosys), and OpenSTA peaked at 7.2 GB.
 
-The run before it, on the merged RTL before the mask copies, gave +88.7 ps
-from the retirement mask in lkb_fmgr to the read credit of the AXI4 window,
-with +145.4 ps on the worst PE path (2,189,729 cells, 85,282 endpoints).
-
-The run before it, on the RTL with the registered ring head but before the
-lockstep lkb_fadd, gave +101.4 ps at the retirement mask of slot 31 into
-PE 0's ``a_par_reg`` (2,194,860 cells, 83,740 endpoints).
-
-The same target on the RTL just before the registered ring head missed
-480 MHz by 206.3 ps at 15 endpoints of PE 0, with a total negative slack of
-1,891.0 ps (2,168,055 cells, all 58 rows of the netlist check passing). That
-path started at ``slot_reg`` of a schedule, whose compare with slot 0 decides
-whether the ring head is active. The decision went through the head gating of
-the array and a three-level buffer tree into PE 0, then through the resolve
-adder and the compare with its duplicate into ``err_qadd``. PE 0 is the only
-PE whose link input was not taken straight from flops, so the schedules now
-give their head outputs a cycle early and the array registers them with the
-word selects (``doc/design.rst``, Ring buffer). The array's own logic is the
-same size as before (86,023 against 86,104 cells). The design has 26,805 more
-cells, and they are in the PEs, whose RTL did not change (61,884 against
-61,041 cells each) but which map differently from run to run.
-
-Earlier runs of older RTL gave -12.2 ps at 2 endpoints (the ring buffer
-control into PE 0), -45.7 ps at 5 endpoints before the pass start was decoded
-a cycle ahead, and -6,505 ps with a combinational retirement bypass and no
-keep list.
+The worst path starts at a fix-bus word of the ring, which drives 225 pins
+across the 32 PEs with no buffer before placement (516 ps of slew, 333 ps
+from the clock to its output), and runs through PE 0's operand select and
+product tree into the parity register of the product stage. ``rst_n``
+reaches 66,056 endpoints through 2,080 buffers and inverters. Its worst path
+has +187.6 ps, the same path as in the reduced build (the reset gate of
+``job_valid`` in lkb_regs, the start decision of lkb_seq and the SECDED
+encoder of the held job word), and its worst path into an output has
++671.5 ps. The worst path outside the PEs that does not start at ``rst_n``
+is lkb_seq's, from the held loop count to ``desc_bad_reg`` (+198.9 ps), and
+the worst in the array's own logic runs from a schedule's word count into
+the second alarm record (+248.2 ps). Both retirement modes give the plain
+run's worst slack. The SRAM macros have room: 1,077.6 ps on the worst path
+out of a macro and 1,825.5 ps on the worst path into one.
 
 Layout of one PE (``make pnr``)
 -------------------------------
@@ -510,17 +488,16 @@ result.
 Known issues
 ------------
 
-#. **Margin outside the PE.** ``make synth`` meets 480 MHz with 146.7 ps to
-   spare before placement, on the fix-bus path into PE 0, and every path
-   outside the PEs has at least 206.1 ps (the array's second alarm record),
-   248.6 ps into the AXI4 window and 257.5 ps in lkb_seq. The PE layout
+#. **Margin outside the PE.** ``make synth`` meets 480 MHz with 129.1 ps to
+   spare before placement, on the fix-bus path into PE 0. Outside the PEs,
+   lkb_seq has 187.6 ps on its reset path and 198.9 ps on its worst data
+   path, and the array's second alarm record has 248.2 ps. The PE layout
    shows what wires, the clock tree and hold repair cost: the PE had
    +259.1 ps at its floorplan and -8.1 ps after global routing, about 267 ps
-   between the two (on different paths). Those three groups have less margin
+   between the two (on different paths). Those two groups have less margin
    than that, so the aim of giving every path outside the PE at least what
    the layout costs is not met, and the top level is not laid out to show
-   what its own wires cost. The run is also of the RTL before the reset
-   additions, the scheduler state copy and the progress limit.
+   what its own wires cost.
 #. The PE is about 61,900 cells, so the 32 PEs of the full design are about
    2 million cells. The checker of the product tree (28,024 cells) is now
    larger than the tree it checks.

@@ -1565,12 +1565,12 @@ not built yet, or a weakness found by a probe or by reasoning.
   after the CMP, where the program is at its final step, and the slot opens
   with the expected count. The window is one cycle per job, so the recovery
   campaign is unlikely to hit it, and no fault test targets it.
-- Before placement, three groups of paths outside the PE have less margin
-  than the PE's layout lost to wires, the clock tree and hold repair, and the
-  top level is not laid out to show what its own wires cost
-  (``doc/synthesis.rst``, Known issues). The PE's slack moves by about 200 ps
-  between runs of nearly the same RTL, so the margin of one run is not
-  reliable.
+- Before placement, two groups of paths outside the PE (in lkb_seq and into
+  the array's second alarm record) have less margin than the PE's layout
+  lost to wires, the clock tree and hold repair, and the top level is not
+  laid out to show what its own wires cost (``doc/synthesis.rst``, Known
+  issues). The PE's slack moves by about 200 ps between runs of nearly the
+  same RTL, so the margin of one run is not reliable.
 - The layout of one PE (``make pnr``) times ``rst_n`` like its ring inputs,
   at most 200 ps after the clock edge at the PE's port, while the top level's
   reset budget lets it reach the leaves of the reset tree up to 625 ps after
@@ -1582,13 +1582,10 @@ not built yet, or a weakness found by a probe or by reasoning.
   (28,024 cells) is larger than the tree it checks (12,675). lkb_fadd
   doubles with its second copy, from about 12,300 to 25,592 cells
   (``make synth-fadd``).
-- The layout of one PE (``make pnr``, ``doc/synthesis.rst``) was run once,
-  on the PE before its local checks were added, and its result is given
-  there. The top level is not laid out, and hold is checked only in the PE's
-  layout.
-- ``make synth`` at full size has not been run on the current RTL. Its
-  figures are of the RTL before the reset additions, the scheduler state copy
-  and the progress limit.
+- The layout of one PE (``make pnr``, ``doc/synthesis.rst``) was run twice,
+  neither time to a routed result, and both runs are of the PE before the
+  reset of ``n_acc_reg``. The top level is not laid out, and hold is checked
+  only in the PE's layout.
 - The first A row of an operation arrives in exactly the cycle its first pass
   start is decoded. A longer read latency than ``LKB_RD_LAT`` = 3 would need a
   later first round, or raises ``ARR_CTL``.
