@@ -116,11 +116,12 @@ the last column. The limits are the specification's, and
 | Release-gating properties of lkb_seq proved without a depth bound | 6 of 6 | all | `make formal` | current RTL |
 | Checker mutants that silence one alarm source each, killed by a test | 36 of 36 | all | `make mutants-checkers` | RTL before the reset additions |
 | Tasks of `make formal` decided (proofs unbounded, covers reached) | 48 of 48 | all | `make formal` | current RTL |
-| One PE alone, worst slack at 480 MHz, slow corner, before placement | +172.6 ps | 0 | `make synth-pe` | PE before the fix input check |
-| lkb_fadd alone, worst slack at 480 MHz | +288.5 ps | 0 | `make synth-fadd` | current RTL |
-| Reduced top level (4 PEs), worst slack at 480 MHz, before placement | +185.4 ps | 0 | `make synth-reduced` | current RTL |
-| Whole design, worst slack at 480 MHz, before placement | +146.7 ps | 0 | `make synth` | RTL before the reset additions |
-| Whole design, cells | 2,220,097 | | `make synth` | RTL before the reset additions |
+| One PE alone, worst slack at 480 MHz, slow corner, before placement | +263.4 ps | 0 | `make synth-pe` | current RTL |
+| lkb_fadd alone, worst slack at 480 MHz | +280.4 ps | 0 | `make synth-fadd` | current RTL |
+| Reduced top level (4 PEs), worst slack at 480 MHz, before placement | +129.8 ps | 0 | `make synth-reduced` | current RTL |
+| Whole design, worst slack at 480 MHz, before placement, `rst_n` timed | +129.1 ps | 0 | `make synth` | current RTL |
+| Whole design, worst slack from `rst_n` at its 625 ps budget | +187.6 ps | 0 | `make synth` | current RTL |
+| Whole design, cells | 2,202,661 | | `make synth` | current RTL |
 | Layout of one PE: routed, no DRC violation, no negative setup or hold slack | not routed; after global routing, setup -8.1 ps at WC on one input path (478 MHz) and hold +14.6 ps at BC; detailed routing stopped after its first iteration with 9,541 violations | routed, clean | `make pnr` | current PE before the reset of `n_acc_reg` |
 | Netlist of one PE from X against the RTL, four datapath tests | same outputs on every compared cycle | same | `make gate-pe` | RTL before the PE-local checks and the reset of `n_acc_reg` |
 | Netlist of the reduced top level from X: known control outputs after reset, one MONTMUL and one MODEXP against the reference model | passes, no X on an output or a known flop in 6,208 cycles | passes | `make gate-top` | current RTL |
@@ -149,9 +150,10 @@ items are these:
   misses 480 MHz by 8.1 ps on one input path. The top level (about 2.2
   million cells) is too large to lay out on these machines, so only the PE
   is laid out, as a block.
-- `make synth` ran on the RTL before the reset additions, and three groups
-  of paths outside the PE have less margin before placement than the PE's
-  layout lost to wires and the clock tree. `make gate-pe` has not been run
+- Before placement, two groups of paths outside the PE (in lkb_seq and
+  into the array's second alarm record) have less margin than the PE's
+  layout lost to wires and the clock tree, and the top level is not laid
+  out. `make gate-pe` has not been run
   since the last reset added to the PE.
 - A cold `make ci` has not been timed since `coverage-ci` and `formal-ci`
   joined CI. `doc/verification.rst` (CI time) estimates it from its parts.
