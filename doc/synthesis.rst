@@ -20,6 +20,8 @@ Target                    What it does
 ``make synth-pe``         Synthesizes one ``lkb_mmpe`` with ``syn/constraint_pe.sdc``
                           and times it. About 4 to 6 minutes of synthesis, nearly
                           all of it ABC on the partial-product tree.
+``make synth-fadd``       Synthesizes ``lkb_fadd`` alone with ``syn/constraint.sdc``
+                          and times it. About 2 minutes.
 ``make synth-reduced``    Synthesizes ``lkb_top`` of the reduced build (4 PEs,
                           MAX_WORDS 16) with ``syn/constraint.sdc`` and times it.
                           About 9 to 16 minutes. It has every unit, so it is the
@@ -34,16 +36,19 @@ The targets need ``FLOW_HOME``. They write into ``build/syn/<design>/`` (the
 reduced build into ``build/syn-reduced/lkb_top/``) and clear that folder first,
 because the flow does not notice a changed keep list. After synthesis
 ``syn/sta.tcl`` writes ``timing.txt`` (worst and total negative slack,
-endpoint counts, macro slacks), ``timing.txt.failing`` (every failing
-endpoint), ``timing.txt.groups`` (the worst path into every register group,
-with the bit index and the PE index folded, so ``out_acc_reg`` of all PEs is
-one line) and ``timing.txt.paths`` (full reports of the 40 worst groups, of
-the worst group of every unit, of the macro paths and of the retirement
-modes). ``scripts/syn_report.py`` then prints the cells of every module and,
-for every unit, its cells, worst slack, failing endpoints and worst path.
-Last, ``scripts/syn_check.py`` runs the netlist check. A target fails if a
-report is missing, a line cannot be parsed, the worst slack is negative or
-the netlist check fails. The netlist check runs even when timing has failed.
+endpoint counts, macro slacks, and the endpoints behind ``rst_n`` with the
+worst of them and the worst into an output), ``timing.txt.failing`` (every
+failing endpoint), ``timing.txt.groups`` (the worst path into every register
+group, with the bit index and the PE index folded, so ``out_acc_reg`` of all
+PEs is one line) and ``timing.txt.paths`` (full reports of the 40 worst
+groups, of the worst group of every unit, of the macro paths, of the two
+reset paths and of the retirement modes). ``scripts/syn_report.py`` then
+prints the cells of every module and, for every unit, its cells, worst slack,
+failing endpoints and worst path, and then the reset figures. Last,
+``scripts/syn_check.py`` runs the netlist check. A target fails if a report
+is missing, a line cannot be parsed, no path from ``rst_n`` is timed (for
+``lkb_top``, also none into an output), the worst slack is negative or the
+netlist check fails. The netlist check runs even when timing has failed.
 
 Flow settings
 -------------
@@ -190,14 +195,36 @@ separate maximum and minimum delays on every port. Inputs arrive at most 30%
 and at least 5% into the cycle, and outputs must be stable 30% of the cycle
 before the edge and held 5% after it.
 
-``syn/constraint_pe.sdc`` constrains one PE as it sits in the ring. Every PE
-input comes from a register of the upstream PE or of the array, so an input
-gets 60 ps of clock-to-output delay (20 ps minimum), and every output goes to a
-register, so it gets a 40 ps setup budget. The bypass around a retired PE is
-timed only in the designs that contain the array.
+``rst_n`` has a budget of its own. It comes from the integrator's reset
+synchronizer, a flop on ``clk`` next to the port, and reaches the port between
+20 ps and 125 ps after the edge (``doc/interface.rst``, Reset). Inside the
+block it reaches 20,862 endpoints in the reduced build, the synchronous reset
+of nearly every register among them. The tree that will drive them is built at
+placement, and the top level is not placed, so we time the net as ideal and
+give it its arrival at the leaves of that tree. The maximum is 125 ps plus
+500 ps for the tree, 625 ps in all, which is the 30% of the cycle that every
+other input gets. The minimum is the 20 ps at the port, because a tree only makes
+the reset later. The 500 ps is our allowance for a tree across the whole die
+at the slow corner, where the clock tree of one PE alone takes 251 to 320 ps
+(Layout of one PE, below). Nothing checks it until the top level is laid out.
 
-There is one timing exception. Before placement the reset net has no buffer
-tree, so ``syn/sta.tcl`` false-paths ``rst_n`` and times data pins only.
+OpenSTA accepts ``set_ideal_network`` but ignores it, so the SDC gives
+``rst_n`` a 50 ps input transition instead of a driving cell, and
+``syn/sta.tcl`` gives the buffers and inverters that synthesis put on the net
+(1,286 in the reduced build) zero delay and the same slew. Timing then starts
+at the first gate that does logic, and every path from ``rst_n`` is timed as a
+real path: into the reset of every register, through the AND gates into the
+READY and VALID outputs of both ports and ``irq`` against the output budget,
+and through the window's grants and the job queue's ``job_valid`` into
+lkb_opmem and lkb_seq. There is no timing exception.
+
+``syn/constraint_pe.sdc`` constrains one PE as it sits in the ring. Every PE
+data input comes from a register of the upstream PE or of the array, so it
+gets 60 ps of clock-to-output delay (20 ps minimum), and every output goes to
+a register, so it gets a 40 ps setup budget. ``rst_n`` reaches a PE through
+the top-level reset tree, so it gets the top level's 625 ps and 20 ps on the
+same ideal net. The bypass around a retired PE is timed only in the designs
+that contain the array.
 
 ``syn/sta.tcl`` also reports the worst path of two retirement modes, with
 the ``retired`` pins of the PEs held constant by case analysis: no PE retired,
@@ -210,13 +237,10 @@ sign-off. Only the worst path of each mode is searched, so they cost little.
 Results
 -------
 
-The figures below were measured with the PE split into its control, residue
-and checker modules, the registered retirement bypass, the two schedules of
-the array, the sequencer with its twin counters and SECDED-held job state,
-the vector residue prediction and, in the reduced and full top level, the
-registered ring head. Timing before placement has no wire delay
-and an ideal clock, and hold is not checked. The machine was heavily loaded
-during these runs, so the run times are longer than usual.
+Every run below is of the current RTL, with ``rst_n`` timed as above. Timing
+before placement has no wire delay, an ideal clock and an ideal reset tree,
+and hold is not checked. The machine was shared with other long runs, so the
+run times are longer than on an idle machine.
 
 One PE (``make synth-pe``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -224,49 +248,60 @@ One PE (``make synth-pe``)
 =====================  =======  ======================================================
 Part                   Cells    Contents
 =====================  =======  ======================================================
-lkb_mmpe, own logic    17,751   Registers, resolve adder, pass control, accumulate
+lkb_mmpe, own logic    17,605   Registers, resolve adder, pass control, accumulate
                                 stage, residue checks, register parities
-u_prod_tree            40,665   Both 32x32 partial-product arrays and their 64-row
-                                3:2 tree (12,641), and its checker (28,024)
+u_prod_tree            40,699   Both 32x32 partial-product arrays and their 64-row
+                                3:2 tree (12,675), and its checker (28,024)
 u_acc.u_acc_tree        1,581   Six-input accumulate tree (529) and its checker
 u_acc.u_hi_tree         1,102   Five-input tree of the carried high part (376) and
                                 its checker
 u_qadd_dup                591   Second quotient adder
 u_ctl_dup                 324   Complemented copy of the pass counters and word
                                 counts, and the valid flag predictions
-Total                  62,014
+Total                  61,902
 =====================  =======  ======================================================
 
 ===================  ==============================  =========  ============================
 Stage                Worst endpoint                  Slack ps   Start of the worst path
 ===================  ==============================  =========  ============================
-Checks               ``err_qadd``                      +172.6   ``fix_resolve_qf1``
-Product              ``prod_par_reg``                  +268.1   ``fix_on`` of the control
-Checks               ``group_err_reg`` of the          +340.7   ``fix_on`` of the control
+Product              ``prod_par_reg``                  +263.4   ``fix_on`` of the control
+Checks               ``group_err_reg`` of the          +334.9   ``fix_on`` of the control
                      product tree
-Residue              ``u_res.delta_reg``               +458.5   ``u_res.mul_a_reg``
-Accumulate           ``hi_par_reg``                    +613.9   ``fix_acc_t``
-Resolve              ``a_par_reg``                     +630.7   ``fix_resolve_qf1``
+Checks               ``err_qadd``                      +466.3   ``fix_resolve_qf1``
+Residue              ``u_res.delta_reg``               +524.0   ``u_res.mul_a_reg``
+Accumulate           ``hi_par_reg``                    +548.0   ``fix_acc_t``
+Resolve              ``a_par_reg``                     +561.7   ``fix_resolve_qf0``
+Reset                ``u_acc.delay_reg``              +1111.0   ``rst_n``
 ===================  ==============================  =========  ============================
 
-All 1,982 endpoints meet 2,083 ps, the worst by 172.6 ps. The worst path
-runs from ``fix_resolve_qf1`` through the buffered select of the adders'
-operands, the second quotient adder and the wide compare into ``err_qadd``. The PE-local
-checks (parity of the fix-pass quotient and of link word 0, the valid flag
-predictions and the word count copies) added 1,063 cells against the last
-documented run (60,951), about 1.7%, of which 159 are in ``u_ctl_dup``. The
-rest is within the spread of about 800 cells that the same RTL shows between
-runs, so the share of the checks themselves is not known exactly. The error
-flags of the new checks are not among the 20 worst register groups. The
-previous run of the PE had +241.5 ps, on the product register, and the PE's
-slack is known to move by about 200 ps between runs. All 21 rows of the
-netlist check that apply to the PE pass. Synthesis and timing take under 3
-minutes on an idle machine and took 14 on a heavily loaded one.
+All 1,991 endpoints meet 2,083 ps, the worst by 263.4 ps, on the path from
+``fix_on`` through the operand select and the product tree into the parity
+register of the product stage. ``rst_n`` reaches 1,324 of the endpoints
+through 28 buffers and inverters, which are timed as ideal, and its worst
+path has 1,111.0 ps to spare. All 21 rows of the netlist check that apply to
+the PE pass. The run is of the current RTL and took 8 minutes 31 seconds of
+wall time on a loaded machine (5 minutes of CPU time, 0.45 GB). The PE's
+slack moves by about 200 ps between runs of nearly the same RTL, because
+Yosys's generated names change and the PE then maps differently, so the
+order of the stages above can change from run to run.
 
 The keep list matters here. The same PE synthesized with an empty keep list
 (``make synth-pe SYN_KEEP=``) loses ``lkb_mmqadd`` and ``lkb_mmpe_ctl_dup``
 into the PE, and ``err_qadd`` is tied low again, so four rows of the netlist
 check fail.
+
+lkb_fadd alone (``make synth-fadd``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+lkb_fadd is synthesized alone with ``syn/constraint.sdc``. It has 25,592
+cells: 12,337 in each copy of ``lkb_fadd_core`` and 918 in lkb_fadd itself
+(the copy compare, the phase vote and the held write). All 3,356 endpoints
+meet timing, the worst by 280.4 ps, from the ``res_first`` input into the
+output parity register of both copies, and all 18 rows of the netlist check
+that apply to lkb_fadd pass. ``rst_n`` reaches 3,090 endpoints through
+209 buffers and inverters, and its worst path (into an alarm flag of the
+checking copy's output stage) has +1,035.3 ps. The run took 1 minute 28
+seconds (78 s of CPU time).
 
 Reduced top level (``make synth-reduced``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -275,60 +310,37 @@ Reduced top level (``make synth-reduced``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (4)               247,144    +185.4            0  ``mask_reg`` of the array into
-                                                           ``prod_par_reg`` of PE 1
-lkb_mmarray, own            30,524    +696.4            0  word count of schedule 0 into the
-                                                           second alarm record
-lkb_resid                   59,016    +424.7            0  ``opc_reg`` of lkb_fadd to the
+lkb_mmpe (4)               249,096    +199.1            0  ``mask_reg`` of the array into
+                                                           ``prod_par_reg`` of PE 2
+lkb_mmarray, own            30,620    +757.4            0  ``again_sel_reg`` of lkb_seq into
+                                                           a schedule's ``period_reg``
+lkb_resid                   59,747    +423.5            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_fadd (two copies)       25,386    +386.8            0  ``state_reg`` to the output parity
+lkb_fadd (two copies)       25,445    +388.3            0  ``state_reg`` to the output parity
                                                            of the checking copy
-lkb_seq                     16,894    +231.3            0  held loop count to ``ck0_par_reg``
-lkb_opmem                   14,494    +434.2            0  the held job word of lkb_seq to a
-                                                           bank's row register
-lkb_regs                    13,363    +307.3            0  a schedule's latency count to the
-                                                           write response of the AXI4 window
-lkb_fmgr                    13,523    +658.5            0  ``state_reg`` of lkb_seq to
-                                                           ``wait_reg``
-lkb_mask_copy (2)               46   +1804.1            0  copy to ``error`` of the array's
-                                                           copy
-Top-level ports                 53   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                      420,443    +185.4            0
+lkb_seq                     16,879    +129.8            0  held loop count to ``ck0_par_reg``
+lkb_opmem                   14,801    +551.3            0  a schedule's latency count to a
+                                                           bank's code register
+lkb_regs                    13,462    +401.5            0  a schedule's latency count to the
+                                                           read count of the AXI4 window
+lkb_fmgr                    13,483    +574.0            0  ``rst_n`` to ``oldest_reg``
+lkb_mask_copy (2)               46   +1350.7            0  ``rst_n`` to the twin register
+Top-level ports                 53    +671.5            0  ``rst_n`` to ``s_axi_arready``
+Total                      423,632    +129.8            0
 =====================  ===========  ========  ===========  =====================================
 
-All 27,370 endpoints meet timing, and every row of the netlist check passes,
-the state copy of each scheduler among them. This run is of the current RTL:
-the retirement mask copies, the resets added for the gate-level check, the
-state copy of the schedulers and the progress limit of lkb_fmgr. It took 31
-minutes on a loaded machine (19 minutes of CPU time). Both retirement modes
-give the plain run's worst slack. The SRAM macros have room: 1,081.3 ps on
-the worst path out of a macro and 1,825.5 ps on the worst path into one.
-
-The run before it, of the RTL with the mask copies but before those changes,
-gave +202.1 ps (419,120 cells, 27,066 endpoints, all 75 rows of the netlist
-check passing).
-
-No path from lkb_fmgr's mask leaves lkb_fmgr except the wires to the two
-copies. Each copy takes 23 cells, and nothing but a wire and the twin's
-inverter lies between the mask register and a copy. In the run with the copies
-and before the later changes, against the run before the copies, the paths
-into lkb_regs gained 92.3 ps and those into lkb_opmem 92.1 ps, and their worst
-paths started at the array's own ``mask_reg``. It feeds the compare with the array's copy that
-holds ``ready`` low after a change, and from ``ready`` the path runs through
-the issue decision of lkb_seq, the array's read request and the bank
-arbitration of lkb_opmem into a bank's code register and, through the host
-grant, into the read credit of the AXI4 window. That chain crosses the chip
-twice whatever starts it, and it stays until ``ready`` itself is registered in
-lkb_mmarray.
-
-The run before the copies (415,907 cells) gave
-+210.6 ps at the array's ``mask_reg`` into PE 0, +236.4 ps into the AXI4
-window and +350.1 ps into a bank's code register.
-
-The PE path's slack has moved between runs although the PE's RTL was the
-same: earlier runs of nearly the same RTL gave between -66.1 ps and +153.0 ps
-on the ring head path into PE 0, because Yosys's generated names change and
-the PE then maps differently (61,086 against 61,330 cells).
+All 27,441 endpoints meet timing, and all 88 rows of the netlist check pass.
+The worst path runs inside lkb_seq, from the SECDED-held loop count through
+its decoder, the window decoder and the next step state into the parity of
+checkpoint 0. ``rst_n`` reaches 20,862 endpoints through 1,286 buffers and
+inverters. Its worst path has +182.9 ps: from the reset gate of the job
+queue's ``job_valid`` in lkb_regs through the start decision of lkb_seq into
+the SECDED encoder of the held job word (``u_hold_job``). Its worst path into
+an output, through the AND gate into ``s_axi_arready``, has +671.5 ps. Both
+retirement modes give the plain run's worst slack. The SRAM macros have
+room: 1,044.9 ps on the worst path out of a macro and 1,825.5 ps on the
+worst path into one. The run took 20 minutes of wall time (19 minutes of CPU
+time, 1.5 GB).
 
 Full design (``make synth``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -337,66 +349,45 @@ Full design (``make synth``)
 Unit                   Cells        Slack ps  Failing      Worst path
                                               endpoints
 =====================  ===========  ========  ===========  =====================================
-lkb_mmpe (32)            1,988,288    +146.7            0  fix-bus register of the array into
+lkb_mmpe (32)            1,970,848    +129.1            0  fix-bus word of the ring into
                                                            ``prod_par_reg`` of PE 0
-lkb_mmarray, own            89,010    +206.1            0  word count of schedule 1 into the
+lkb_mmarray, own            87,998    +248.2            0  word count of schedule 0 into the
                                                            second alarm record
-lkb_resid                   60,070    +400.6            0  ``opc_reg`` of lkb_fadd to the
+lkb_resid                   60,071    +409.2            0  ``opc_reg`` of lkb_fadd to the
                                                            vector residue prediction
-lkb_fadd (two copies)       25,488    +356.6            0  ``state_reg`` to the output parity
+lkb_fadd (two copies)       25,525    +364.3            0  ``state_reg`` to the output parity
                                                            of the checking copy
-lkb_seq                     16,769    +257.5            0  a held loop count to
-                                                           ``desc_bad_reg``
-lkb_opmem                   14,209    +383.8            0  the array's mask register to
-                                                           ``code_reg`` of a bank
-lkb_regs                    13,036    +248.6            0  the array's mask register to the
-                                                           read credit of the AXI4 window
-lkb_fmgr                    12,824    +638.5            0  the array's mask register to the
-                                                           retired mask of lkb_fmgr
-lkb_mask_copy (2)              350   +1739.3            0  mask copy to its own compare
-Top-level ports                  0   +1008.9            0  AXI4 read data to ``s_axi_rresp``
-Total                    2,220,097    +146.7            0
+lkb_seq                     16,685    +187.6            0  ``rst_n`` through ``job_valid`` to
+                                                           the held job word
+lkb_opmem                   14,521    +441.0            0  the array's mask copy to a bank's
+                                                           row register
+lkb_regs                    13,499    +354.4            0  the array's mask copy to the read
+                                                           count of the AXI4 window
+lkb_fmgr                    13,111    +472.2            0  ``rst_n`` to ``orig_pe_reg``
+lkb_mask_copy (2)              350   +1340.8            0  ``rst_n`` to the compare flag
+Top-level ports                 53    +671.5            0  ``rst_n`` to ``s_axi_arready``
+Total                    2,202,661    +129.1            0
 =====================  ===========  ========  ===========  =====================================
 
-All 86,655 endpoints meet 480 MHz at the slow corner before placement, and
-every row of the netlist check passes. This run is of the RTL with the
-retirement mask copies, the held write of lkb_fadd and the PE-local checks,
-before the synchronous resets added for the gate-level check, the state copy
-of the schedulers and the progress limit of lkb_fmgr. It took 2 hours 44
-minutes of wall time on a heavily loaded machine (35 minutes of CPU time) and
-7.2 GB of memory. The mask copies took the paths from the mask off the top of
-the list: the worst path outside the PEs now runs inside the array, from a
-schedule's word count into its second alarm record (+206.1 ps), and the paths
-into the AXI4 window gained 159.9 ps against the run below. Both retirement
-modes give the plain run's worst slack. The SRAM macros have room: 1,125.3 ps
-on the worst path out of a macro and 1,825.5 ps on the worst path into one.
+All 86,747 endpoints meet 480 MHz at the slow corner before placement, and
+all 88 rows of the netlist check pass. The run is of the current RTL. It took
+33 minutes 43 seconds of wall time on a loaded machine (33 minutes of CPU
+time, 17 of them in Yosys), and OpenSTA peaked at 7.2 GB.
 
-The run before it, on the merged RTL before the mask copies, gave +88.7 ps
-from the retirement mask in lkb_fmgr to the read credit of the AXI4 window,
-with +145.4 ps on the worst PE path (2,189,729 cells, 85,282 endpoints).
-
-The run before it, on the RTL with the registered ring head but before the
-lockstep lkb_fadd, gave +101.4 ps at the retirement mask of slot 31 into
-PE 0's ``a_par_reg`` (2,194,860 cells, 83,740 endpoints).
-
-The same target on the RTL just before the registered ring head missed
-480 MHz by 206.3 ps at 15 endpoints of PE 0, with a total negative slack of
-1,891.0 ps (2,168,055 cells, all 58 rows of the netlist check passing). That
-path started at ``slot_reg`` of a schedule, whose compare with slot 0 decides
-whether the ring head is active. The decision went through the head gating of
-the array and a three-level buffer tree into PE 0, then through the resolve
-adder and the compare with its duplicate into ``err_qadd``. PE 0 is the only
-PE whose link input was not taken straight from flops, so the schedules now
-give their head outputs a cycle early and the array registers them with the
-word selects (``doc/design.rst``, Ring buffer). The array's own logic is the
-same size as before (86,023 against 86,104 cells). The design has 26,805 more
-cells, and they are in the PEs, whose RTL did not change (61,884 against
-61,041 cells each) but which map differently from run to run.
-
-Earlier runs of older RTL gave -12.2 ps at 2 endpoints (the ring buffer
-control into PE 0), -45.7 ps at 5 endpoints before the pass start was decoded
-a cycle ahead, and -6,505 ps with a combinational retirement bypass and no
-keep list.
+The worst path starts at a fix-bus word of the ring, which drives 225 pins
+across the 32 PEs with no buffer before placement (516 ps of slew, 333 ps
+from the clock to its output), and runs through PE 0's operand select and
+product tree into the parity register of the product stage. ``rst_n``
+reaches 66,056 endpoints through 2,080 buffers and inverters. Its worst path
+has +187.6 ps, the same path as in the reduced build (the reset gate of
+``job_valid`` in lkb_regs, the start decision of lkb_seq and the SECDED
+encoder of the held job word), and its worst path into an output has
++671.5 ps. The worst path outside the PEs that does not start at ``rst_n``
+is lkb_seq's, from the held loop count to ``desc_bad_reg`` (+198.9 ps), and
+the worst in the array's own logic runs from a schedule's word count into
+the second alarm record (+248.2 ps). Both retirement modes give the plain
+run's worst slack. The SRAM macros have room: 1,077.6 ps on the worst path
+out of a macro and 1,825.5 ps on the worst path into one.
 
 Layout of one PE (``make pnr``)
 -------------------------------
@@ -417,12 +408,19 @@ report gives both checks at both corners. The SDC puts the ring link wire
 between two PEs into the port budgets on both sides: an input arrives 50 ps
 of clock-to-output plus 150 ps of wire after the edge at most and 20 ps at
 least, and an output must reach the pins 150 ps of wire plus 40 ps of setup
-before the edge, and be held 10 ps after it. The edge these delays count from
-is the clock at a flop of the block (``-reference_pin`` on the clock pin of
-the first register by name), not the ideal edge at the ``clk`` port. In the
-ring the neighbouring PE launches and captures through a clock tree like this
-one, so after clock tree synthesis the port budgets move with the insertion
-delay of the corner being timed, and before it the two edges are the same.
+before the edge, and be held 10 ps after it. ``rst_n`` is timed there like
+every other input, at most 200 ps and at least 20 ps after the edge, with a
+BUFx2 driving the port. The flow buffers the net inside the PE like any
+other, and those buffers are timed as real cells. This differs from the top
+level's reset budget (Constraints, above), which lets ``rst_n`` reach the
+leaves up to 625 ps after the edge, so the layout checks the PE's reset paths
+against an earlier arrival than the top level allows (``verification.rst``,
+Known issues). The edge these delays count from is the clock
+at a flop of the block (``-reference_pin`` on the clock pin of the first
+register by name), not the ideal edge at the ``clk`` port. In the ring the
+neighbouring PE launches and captures through a clock tree like this one, so
+after clock tree synthesis the port budgets move with the insertion delay of
+the corner being timed, and before it the two edges are the same.
 After the flow, ``syn/pnr_corners.tcl`` times the routed block with the
 extracted parasitics and writes worst and total negative slack, failing
 endpoints and power per corner, cell area against the core and the count of
@@ -447,13 +445,14 @@ into ``prod_par_reg``) then missed setup. Detailed routing left 11,144
 violations after its first iteration (iteration 0) and was stopped in the
 second.
 
-The second run, on the current PE with the port delays counted from a flop's
-clock pin and the looser floorplan, took 2 hours 30 minutes up to the end of
-the first detailed routing iteration on a machine whose load stood at 20 to
-30 on eight cores, and was stopped there to leave memory for the CI check.
+The second run, on the PE with its local checks but before the reset of
+``n_acc_reg``, with the port delays counted from a flop's clock pin and the
+looser floorplan, took 2 hours 30 minutes up to the end of the first
+detailed routing iteration on a machine whose load stood at 20 to 30 on
+eight cores, and was stopped there to leave memory for the CI check.
 
 =======================  ==========================================  ==========================================
-Stage                    First run (PE before its local checks)      Second run (current PE)
+Stage                    First run (PE before its local checks)      Second run
 =======================  ==========================================  ==========================================
 Placement                71,626 instances, 8,142.6 um2, 47.6% of     8,213 um2, 42% of the core
                          the core
@@ -489,18 +488,17 @@ result.
 Known issues
 ------------
 
-#. **Margin outside the PE.** ``make synth`` meets 480 MHz with 146.7 ps to
-   spare before placement, on the fix-bus path into PE 0, and every path
-   outside the PEs has at least 206.1 ps (the array's second alarm record),
-   248.6 ps into the AXI4 window and 257.5 ps in lkb_seq. The PE layout
+#. **Margin outside the PE.** ``make synth`` meets 480 MHz with 129.1 ps to
+   spare before placement, on the fix-bus path into PE 0. Outside the PEs,
+   lkb_seq has 187.6 ps on its reset path and 198.9 ps on its worst data
+   path, and the array's second alarm record has 248.2 ps. The PE layout
    shows what wires, the clock tree and hold repair cost: the PE had
    +259.1 ps at its floorplan and -8.1 ps after global routing, about 267 ps
-   between the two (on different paths). Those three groups have less margin
+   between the two (on different paths). Those two groups have less margin
    than that, so the aim of giving every path outside the PE at least what
    the layout costs is not met, and the top level is not laid out to show
-   what its own wires cost. The run is also of the RTL before the reset
-   additions, the scheduler state copy and the progress limit.
-#. The PE is about 61,600 cells, so the 32 PEs of the full design are about
+   what its own wires cost.
+#. The PE is about 61,900 cells, so the 32 PEs of the full design are about
    2 million cells. The checker of the product tree (28,024 cells) is now
    larger than the tree it checks.
 #. ``make pnr`` has not produced a routed PE (Layout of one PE, above).

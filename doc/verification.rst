@@ -257,7 +257,20 @@ Target                         Contents
                                lengths, corner cases, random jobs, queue, zeroize,
                                reset, interrupt, window, aborts and lock, accesses
                                held across the end of a zeroize and a lock sweep
-                               (``first_access``). In the full
+                               (``first_access``). Window bursts whose remaining
+                               beats meet a zeroize or a lock sweep
+                               (``sweep_write_zeroize``, ``sweep_write_lock``,
+                               ``sweep_read``), a zeroize stepped one cycle at a
+                               time across the end of an OK and of a FAULT job,
+                               with the record, FLUSH.RUNNING and ABORT_COUNT
+                               compared (``flush_job_end``, ``flush_abort_end``),
+                               the FLUSH of a lock after an abort
+                               (``flush_abort``), the record of the job that
+                               locks within two cycles of LOCKED
+                               (``lock_order``), and a reset of
+                               one cycle from power-up and in mid-traffic
+                               followed by jobs against the model
+                               (``short_reset``, ``short_reset_busy``). In the full
                                build: the 2,048-bit multiplication target, RSA-1024
                                and RSA-2048 signatures.
 ``test-top-fault``             Fault injection at the top level through hierarchical
@@ -277,7 +290,9 @@ Target                         Contents
                                link word 0, valid flags and word counts, aborts and
                                lock, and a flip in every checked carry-save layer
                                of a PE, which must raise the carry-save alarm
-                               first.
+                               first. The reset sweep in mid-job is run after a
+                               reset of four cycles and of one (``reset_sweep``,
+                               ``reset_sweep_short``).
 ``test-top-retry``             The retry of one chain at the top level, written
                                from the specification: a sequencer alarm around
                                the retry, PE errors of both chains in one cycle
@@ -624,8 +639,8 @@ other chain has an operation in flight is not credited, because lkb_fmgr
 then lets the other chain commit. The report gives the alarm sources of each
 detected fault, with a count per source.
 
-lkb_fadd runs as two copies in lockstep (``design.rst``). On the final RTL
-(commit 942b5d8) the netlist has 167,048 faults in lkb_fadd, 134,132 after
+lkb_fadd runs as two copies in lockstep (``design.rst``). On the RTL of
+commit 942b5d8 the netlist has 167,048 faults in lkb_fadd, 134,132 after
 collapsing. ``make detect-fadd`` with ``DETECT_JOBS=1`` was run on this
 whole list and did not finish. It was stopped after 72 minutes with one of
 its 33 batches done: 4,095 faults, 3% of the list. On them the coverage is
@@ -640,8 +655,13 @@ the copies' compare:
   ``bank5_word1_wdata[27]`` wrong in cycle 2,249, consumed in cycle 2,251
 
 Neither raised an alarm in time. With 52 faults that corrupt a result, the
-sample is too small to give the coverage of the whole list, but the two
-misses show a weakness of the held write (known issues).
+sample is too small to give the coverage of the whole list. Both misses lie
+in the main copy's held write data, which that RTL did not hold a second
+time. The check copy's write data is now held beside it and compared at the
+port, so a write whose two held copies differ is dropped and raises FADD
+(``design.rst``, vector unit). ``test-fadd-smoke`` makes the two faults on an
+NINV write (bit 40 flipped, bit 59 stuck) and expects FADD before ``op_end``
+and no row written. ``make detect-fadd`` has not been run since that change.
 
 An earlier sample ran on the RTL before the last timing change of lkb_fadd.
 On a random sample of 24,570 of its 132,116 collapsed
@@ -1406,7 +1426,7 @@ Run                 Result                                     Run time
 ``gate-pe``, prod   1,181 rows compared, no mismatch, no X     253 s
 ``gate-pe``, qloop  497 rows compared, no mismatch, no X       221 s
 ``gate-pe``, flush  1,946 rows compared, no mismatch, no X     482 s
-``gate-top``        PASS, 2 jobs, 6,208 cycles, no X           823 s
+``gate-top``        PASS, 2 jobs, 6,208 cycles, no X           940 s
 ==================  =========================================  ============
 
 In the PE netlist 1,297 of the 1,665 flops are known after reset, and none of
@@ -1459,13 +1479,12 @@ functions.
 On the netlist of the current RTL, in which ``n_acc_reg`` of the PE has its
 synchronous reset too (below), ``gate-top`` passes. Both jobs (a 128-bit
 MONTMUL in 304 cycles and a 96-bit MODEXP in 3,657 cycles) completed with
-the results of the reference model. No output was X after reset, and 22,238
-of the netlist's 26,693 flops were known after reset and none of them was X
-later, in 6,208 cycles. The
-simulation took 823 s and the whole target 20 minutes 26 seconds with the
-monitor and the compile, after 31 minutes of ``make synth-reduced``, on a
-machine shared with a whole ``make ci``. ``gate-pe`` was not run again on
-the PE with that reset.
+the results of the reference model. No output was X after reset, and 22,304
+of the netlist's 26,759 flops were known after reset and none of them was X
+later, in 6,208 cycles. The simulation took 940 s and the whole target
+20 minutes 28 seconds with the monitor and the compile, after 20 minutes of
+``make synth-reduced``, on a machine shared with other long runs.
+``gate-pe`` was not run again on the PE with that reset.
 
 On the netlist with the other resets but not that one, ``gate-top`` failed
 later than before. No
@@ -1520,10 +1539,11 @@ not built yet, or a weakness found by a probe or by reasoning.
   without its failure being counted (found by reasoning, no test).
 - These alarms are not tied to one chain and still flush both
   multiplications in flight: SEQ, VERIFY, ARR_CTL other than the result word
-  parity, lkb_fadd's guard and the copy compare of anything but the written
-  data, NINV, clash, ECC on lkb_fadd and exponent reads, a fix word with no
-  fix pass, errors of a PE between passes on registers other than its
-  operand words while both schedules run, and a retry that retires a PE.
+  parity, lkb_fadd's guard, the copy compare of anything but the written
+  data and a split of the held write, NINV, clash, ECC on lkb_fadd and
+  exponent reads, a fix word with no fix pass, errors of a PE between passes
+  on registers other than its operand words while both schedules run, and a
+  retry that retires a PE.
   Both multiplications are issued again and overlap as before, so the cost
   stays near one multiplication: 143 cycles at s = 32 and 235 at s = 64 at
   the worst fault point (``test-datapath-full``, ``chainsrc``). That figure
@@ -1547,15 +1567,16 @@ not built yet, or a weakness found by a probe or by reasoning.
   flip has committed, and on the 2.5% of converged runs that are carried to
   the end. A run shifted by an odd number of cycles never converges, because
   the phase bits stay in the digest, so it runs to the end.
-- ``make detect-fadd`` did not finish on the whole list of the final RTL
-  (commit 942b5d8). It simulated 4,095 of the 134,132 collapsed faults before
+- ``make detect-fadd`` did not finish on the whole list of the RTL of
+  commit 942b5d8. It simulated 4,095 of the 134,132 collapsed faults before
   it was stopped, and on them the coverage is 96.15% (50 of 52), below the
   99% target. Both misses are stuck outputs of the held write data register
   (``u_fadd.wr_data`` bits 40 and 59), after the copies' compare, and
   corrupt a bank write with no alarm before the next commit decision. The
-  coverage of 100.00% measured earlier comes from a random sample of 24,570
-  faults on the RTL before the
-  last timing changes of lkb_fadd (the zero detect of the lanes, the PRODNT
+  held data is now compared with the check copy's at the port, and
+  ``make detect-fadd`` has not been run since. The coverage of 100.00%
+  measured earlier comes from a random sample of 24,570 faults on the RTL
+  before the last timing changes of lkb_fadd (the zero detect of the lanes, the PRODNT
   bit and the held write). ``make detect-sample`` has not been run on the
   held write either. The whole list was run only by the earlier harness that
   simulated lkb_fadd alone. The harness credits neither an alarm that names one chain
@@ -1566,10 +1587,6 @@ not built yet, or a weakness found by a probe or by reasoning.
   has no test with two multiplications in flight. A stuck input net ahead of
   both copies (a ``rd_data`` bit, for example) corrupts both alike and is
   seen only by lkb_resid.
-- A flip of the data in lkb_fadd's hold register, after the copies' compare,
-  reaches the bank and is seen only by lkb_resid's write-path residue at
-  ``op_end`` (``test-fadd-smoke``). The held request, bank, row and side are
-  checked against the check copy's held address at the port.
 - ``make detect-pe`` did not finish on the whole list of the final RTL
   (commit 942b5d8). It simulated 57,294 of the 308,458 collapsed faults (a
   random sample) before it was stopped, so the PE's coverage of 99.95% is
@@ -1596,25 +1613,27 @@ not built yet, or a weakness found by a probe or by reasoning.
   after the CMP, where the program is at its final step, and the slot opens
   with the expected count. The window is one cycle per job, so the recovery
   campaign is unlikely to hit it, and no fault test targets it.
-- Before placement, three groups of paths outside the PE have less margin
-  than the PE's layout lost to wires, the clock tree and hold repair, and the
-  top level is not laid out to show what its own wires cost
-  (``doc/synthesis.rst``, Known issues). The PE's slack moves by about 200 ps
-  between runs of nearly the same RTL, so the margin of one run is not
-  reliable.
-- One PE synthesizes to about 62,000 cells (62,014 with the PE-local
-  checks, ``make synth-pe``), so the 32 PEs are about 2 million cells
-  against the architecture's estimate of about 300,000 for the whole array.
-  The kept checker of the product tree (28,024 cells) is larger than the
-  tree it checks (12,641). lkb_fadd doubles with its second
-  copy, from about 12,200 to 25,193 cells (``make synth-fadd``).
-- The layout of one PE (``make pnr``, ``doc/synthesis.rst``) was run once,
-  on the PE before its local checks were added, and its result is given
-  there. The top level is not laid out, and hold is checked only in the PE's
-  layout.
-- ``make synth`` at full size has not been run on the current RTL. Its
-  figures are of the RTL before the reset additions, the scheduler state copy
-  and the progress limit.
+- Before placement, two groups of paths outside the PE (in lkb_seq and into
+  the array's second alarm record) have less margin than the PE's layout
+  lost to wires, the clock tree and hold repair, and the top level is not
+  laid out to show what its own wires cost (``doc/synthesis.rst``, Known
+  issues). The PE's slack moves by about 200 ps between runs of nearly the
+  same RTL, so the margin of one run is not reliable.
+- The layout of one PE (``make pnr``) times ``rst_n`` like its ring inputs,
+  at most 200 ps after the clock edge at the PE's port, while the top level's
+  reset budget lets it reach the leaves of the reset tree up to 625 ps after
+  the edge (``doc/synthesis.rst``, Constraints). The PE's reset paths are
+  timed at that later arrival only before placement (``make synth-pe``).
+- One PE synthesizes to about 62,000 cells (61,902, ``make synth-pe``), so
+  the 32 PEs are about 2 million cells against the architecture's estimate
+  of about 300,000 for the whole array. The kept checker of the product tree
+  (28,024 cells) is larger than the tree it checks (12,675). lkb_fadd
+  doubles with its second copy, from about 12,300 to 25,592 cells
+  (``make synth-fadd``).
+- The layout of one PE (``make pnr``, ``doc/synthesis.rst``) was run twice,
+  neither time to a routed result, and both runs are of the PE before the
+  reset of ``n_acc_reg``. The top level is not laid out, and hold is checked
+  only in the PE's layout.
 - The first A row of an operation arrives in exactly the cycle its first pass
   start is decoded. A longer read latency than ``LKB_RD_LAT`` = 3 would need a
   later first round, or raises ``ARR_CTL``.
