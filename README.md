@@ -112,7 +112,7 @@ the last column. The limits are the specification's, and
 | Stuck-at detection coverage, lkb_fadd with its downstream checks (random sample of 4,095 of 134,132 collapsed faults, 52 of them corrupt a result) | 96.15% (2 misses in the held write data) | 99% | `make detect-fadd` | current RTL |
 | Line coverage at the reduced size, all modules together (three modules of constant functions are under 90%) | 96.4% (1,406 of 1,458 lines) | 90% | `make coverage-ci` | current RTL |
 | Coverage points on blocks and branch arms at the reduced size | 97.7% (693 of 709) | 90% | `make coverage-ci` | current RTL |
-| Drawn mutant rows that are killed (30 drawn, 31 in the table) | 30 of 31, and one waived (row 29) | every row killed or waived, at most two waived | `make mutants` | current RTL |
+| Drawn mutant rows that are killed (the table holds 31) | 30 of 31, and row 29 waived | every row killed or waived, at most two waived | `make mutants` | current RTL |
 | Release-gating properties of lkb_seq proved without a depth bound | 6 of 6 | all | `make formal` | current RTL |
 | Checker mutants that silence one alarm source each, killed by a test | 36 of 36 | all | `make mutants-checkers` | current RTL |
 | Tasks of `make formal` decided (proofs unbounded, covers reached) | 48 of 48 | all | `make formal` | current RTL |
