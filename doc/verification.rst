@@ -404,7 +404,7 @@ elaborated design by ``dv/campaign/gen_state.py`` at build time:
 ===============  ==========  ================================================
 Group            Bits        Registers
 ===============  ==========  ================================================
-array            38,336      lkb_mmarray except the two groups below
+array            38,340      lkb_mmarray except the two groups below
 accumulator      21,760      each PE's product register, carried high part
                              and lkb_mmpe_acc
 residue          15,640      lkb_resid and the PE residue checks
@@ -462,57 +462,28 @@ for example the flips that a stopped run left unclassified. ``CAMP_RUN``
 names the run's folder, so that two parts of one campaign can run side by
 side on the same fault-free runs and slots.
 
-The last complete run was on the RTL before the held write of lkb_fadd, the
-PE-local checks, the retirement rule, the mask copies and the chain bit of
-forwarded words. With ``CAMP_PARALLEL_full=7`` it classified every one of
-the 2,000 flips in 55 minutes of wall time (14,477 s of processor time in
-the forked runs):
+The last run was on the current RTL, with the default
+``CAMP_PARALLEL_full=6``. It classified every one of the 2,000 flips in
+80 minutes of wall time (4,821 s, the fault-free runs included, and 19,785 s
+of processor time in the forked runs) on eight cores that it shared with two
+detection runs. Building its model took 12 minutes more.
 
 ===========  ======  =====  =========  =========  =====  =====  ====
 Group        Bits    Flips  No effect  Recovered  Fault  Wrong  Hang
 ===========  ======  =====  =========  =========  =====  =====  ====
-array        37,203  500    406        94         0      0      0
-accumulator  21,760  500    453        47         0      0      0
-residue      15,640  500    445        55         0      0      0
-sequencer    1,484   500    354        143        3      0      0
-All          76,087  2,000  1,658      339        3      0      0
+array        38,340  500    390        110        0      0      0
+accumulator  21,760  500    436        64         0      0      0
+residue      15,640  500    461        39         0      0      0
+sequencer    1,484   500    356        144        0      0      0
+All          77,224  2,000  1,643      357        0      0      0
 ===========  ======  =====  =========  =========  =====  =====  ====
 
-Of the 342 runs that raised an alarm, 339 recovered (99.1%, target 95%),
-and no run released a wrong output or hung. 1,929 runs converged early, and
-47 of them were carried to the end, where each repeated every later
-fault-free commit and ended correctly. The retry cost had a median of 128
-cycles and a maximum of 210 over the 323 recovered runs that converged,
-within the limit of 226. The three runs that did not recover flip bit 16 of
-the public exponent's row (``row_reg[2]`` of either window decoder). Each
-raised the same SEQ alarm again after every rollback and ended in FAULT with
-nothing released. A rollback now reads that row again.
-
-The campaign was run again on the final RTL (commit 942b5d8) with
-``CAMP_PARALLEL_full=3``, on a machine shared with other long jobs whose
-load stayed between 20 and 30, and it did not finish. Its model took 44
-minutes to build. The fault-free runs of the four jobs (324,742 cycles and
-3,139 commits each, 674 to 937 s of processor time) took 51 to 80 minutes
-of wall time, because three simulations ran at a time and the fourth waited
-for a slot. The forked runs then had 10.5 minutes before the run was stopped,
-90 minutes after it started. They classified 179 of the 2,000 flips: 151
-with no effect and 28 recovered after an alarm (8 in the array, 5 in the
-accumulator, 1 in the residue and 14 in the sequencer group), and none ended
-in FAULT, released a wrong output or hung. Every one of them converged
-early, and none was carried to the end. Their retry cost had a median of
-100 cycles and a maximum of 128. Short runs go first, so these flips are
-not a random sample of the plan, and they give no recovery share.
-So the recovery of the final RTL has not been measured at full size, and
-the figures above are those of the earlier RTL (known issues).
-
-An earlier run, on the RTL before the lkb_seq hardening and the retry of one
-chain, classified 1,864 runs before it was stopped. Of its 342 alarmed runs,
-327 recovered (95.6%). Ten flips of the destination field of the prepared
-descriptor ended in FAULT after two retries, five flips of the accumulator
-choice, the descriptor and the verification flag ended in VERIFY, and one
-flip of the exponent reader's issue count hung the job with no alarm. The
-hardening covers each of these registers now, and none of the classified
-runs of the last campaign ended that way.
+Every one of the 357 runs that raised an alarm recovered (100%, target 95%),
+and no run ended in FAULT, released a wrong output or hung. 1,927 runs
+converged early, and 49 of them were carried to the end, where each repeated
+every later fault-free commit and ended correctly. The retry cost had a
+median of 128 cycles and a maximum of 144 over the 337 recovered runs that
+converged, within the limit of 227 cycles.
 
 CI runs ``make campaign-recovery-sample``: one 512-bit job of the reduced
 build with 10 flips per group, four of them carried to the end after they
@@ -1552,16 +1523,6 @@ not built yet, or a weakness found by a probe or by reasoning.
 - The failing chain's multiplication runs to its end before its retry, so an
   early fault costs as much as a late one. The 4,095-cycle fallback for a dropped operation that never ends (review
   case C8) is covered by reasoning only.
-- ``make campaign-recovery`` did not finish on the final RTL (commit
-  942b5d8). It was stopped after 90 minutes on a loaded machine with 179
-  of its 2,000 flips classified, the short runs first (151 with no effect,
-  28 recovered, none in FAULT, wrong or hung). The recovery share, the
-  retry costs and the wrong and hang counts of the final RTL are therefore
-  not measured at full size. The last complete run, on the RTL
-  before the held write of lkb_fadd, had three runs that ended in FAULT after
-  flipping bit 16 of the row of e. A rollback of lkb_seq now reads that row
-  again, and ``test-top-fault`` ``seq_erow`` makes the same flip in the
-  reduced build, where the job recovers.
 - The campaign's digest leaves out the datapath units' state. Its shortcut
   rests on two successive matches after every operation in flight at the
   flip has committed, and on the 2.5% of converged runs that are carried to

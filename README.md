@@ -105,9 +105,8 @@ the last column. The limits are the specification's, and
 | Retry of one chain of a pair after a PE alarm, s = 32 and s = 64 | 128 and 230 cycles | 227 and 329 (one multiplication, 127 and 229 cycles, plus 100) | `make test-datapath-full` | current RTL |
 | Retry of one chain after a ring buffer, feed, fix bus, result word, tag or ECC alarm, s = 32 and s = 64 | at most 129 and 231 cycles | 227 and 329 | `make test-datapath-full` | current RTL |
 | Retry of both multiplications after a full flush, s = 32 and s = 64 | 143 and 235 cycles | 227 and 329 | `make test-datapath-full` | current RTL |
-| Transient recovery of alarmed runs, RSA-2048, 2,000 flips | 339 of 342 (99.1%) | 95% | `make campaign-recovery` | RTL before the held write |
-| Transient recovery, the same campaign stopped after 179 of 2,000 flips (short runs first, not a random sample) | 28 of 28 alarmed runs recovered, none wrong or hung | 95% | `make campaign-recovery` | current RTL before the reset additions |
-| Retry cost in the recovery campaign, worst run | 210 cycles (earlier RTL), 128 cycles in the stopped run | 227 | `make campaign-recovery` | RTL before the held write, current RTL |
+| Transient recovery of alarmed runs, RSA-2048, 2,000 flips | 357 of 357 (100%), none in FAULT, wrong or hung | 95% | `make campaign-recovery` | current RTL |
+| Retry cost in the recovery campaign, worst of 337 recovered runs | 144 cycles | 227 | `make campaign-recovery` | current RTL |
 | Stuck-at detection coverage, one PE (random sample of 57,294 of 308,458 collapsed faults, the whole-list run did not finish) | 99.95% (7 misses) | 99% | `make detect-pe` | current PE before the reset of `n_acc_reg` |
 | Stuck-at detection coverage, lkb_fadd with its downstream checks (random sample of 4,095 of 134,132 collapsed faults, 52 of them corrupt a result) | 96.15% (2 misses in the held write data) | 99% | `make detect-fadd` | current RTL |
 | Line coverage at the reduced size, all modules together (three modules of constant functions are under 90%) | 96.4% (1,406 of 1,458 lines) | 90% | `make coverage-ci` | current RTL |
