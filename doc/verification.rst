@@ -529,46 +529,21 @@ MONTMUL jobs at random lengths, two of them putting the fix pass in PE 16,
 and one MODEXP, 18,068 cycles). With the PE-local checks (``design.rst``)
 its netlist has 393,914 faults, 308,458 after collapsing.
 
-``make detect-pe`` with ``DETECT_JOBS=2`` was run on this whole list on the
-final RTL (commit 942b5d8) and did not finish. It was stopped after 73
-minutes, on a machine shared with other long jobs, with 14 of its 76
-batches done: 57,294 faults, 19% of the list.
-Because the run takes the faults in a seeded random order, they are a
-random sample of the list. The report written from them with
-``--report-only`` gives 99.95%: 13,056 detected, 7 missed, 15,714 with no
-effect and 28,517 alarm only. With 7 misses in 13,063 faults that corrupt a
-result, the 95% upper bound on the share of misses is about 0.11%, so the
-whole list is expected to meet the target, but that is an estimate and not the measured
-figure. The misses of the sample:
-
-- ``qf_data``: ``_25956_/Y`` stuck at 1, ``qf_data[1]`` wrong in cycle
-  2,406, consumed in cycle 2,433
-- ``qf_data``: ``_25974_/A`` stuck at 0, ``qf_data[8]`` wrong in cycle
-  2,407, consumed in cycle 2,433
-- ``u_ctl.fix_f``: ``_16726_/Y`` stuck at 0, ``qf_valid[0]`` wrong in
-  cycle 2,406, consumed in cycle 2,433
-- ``u_ctl.fix_resolve_t1``: ``_16724_/B`` stuck at 1, ``qf_valid[0]`` wrong
-  in cycle 2,406, consumed in cycle 2,433
-- ``u_ctl.iter``: ``_21172_/A`` stuck at 0, ``qf_valid[0]`` wrong in cycle
-  2,406, consumed in cycle 2,433
-- ``u_ctl.mode``: ``_21198_/Y`` (also ``_21199_/B``) stuck at 1,
-  ``m_link_sum[0]`` wrong in cycle 2,918, consumed in cycle 2,949
-- ``u_ctl.words_emit``: ``_16721_/A`` stuck at 0, ``qf_valid[0]`` wrong in
-  cycle 2,406, consumed in cycle 2,433
-
-Each miss is named by the register that its pin drives first, and none
-raised an alarm in time. Five of them lose the valid flag of the fix-pass
-quotient at the fix-pass start in PE 16. ``_16721_/A`` and ``_21172_/A`` are
-the inverted ``retired`` input, which gates the starts for the main logic
-and the predictions alike, ``_16724_`` takes the start that it gates, and
-``_16726_`` drives the fix flag (``u_ctl.fix_f``). The two ``qf_data``
-misses are buffers of single quotient bits, and the ``u_ctl.mode`` miss is
-on the mode decode of a pass start.
-
-An earlier run, on an earlier netlist of the PE (397,882 faults, 311,458
-after collapsing), was stopped after 73,676 faults in 100 minutes. Its first 49,110 faults gave 99.95% with 5 misses, three of them
-on the inverted ``retired`` input and its buffer, and the other two on
-``qf_data`` and ``a_reg``.
+``make detect-pe`` with ``DETECT_JOBS=2`` was run on the whole list of the
+current RTL's netlist (397,510 faults, 311,276 after collapsing) in 10,350 s
+on eight cores shared with other long runs. It gives 99.94%, above the 99%
+target: 70,908 detected, 40 missed, 85,209 with no effect and 155,119 alarm
+only. Every miss raised no alarm in time. By the first result they corrupt,
+18 lose the valid flag of the fix-pass quotient (``qf_valid``), 11 corrupt
+``m_link_sum``, 4 ``m_op_valid``, 3 ``emit_word``, 2 ``q_valid`` and 2
+``qf_data``. By place, most lie on the start and word count of the fix pass
+(``u_ctl.words_emit`` 7, ``u_res.fix_acc_reg`` 5,
+``u_ctl_dup.fix_f_inv_reg`` 4, ``u_ctl.words`` 2, ``emit_valid`` 2), the
+mode and link selection of a pass start (``u_ctl.mode`` 3,
+``u_ctl.link_use`` 2, ``u_ctl.acc_j`` 2), single bits of the operand
+registers (``a_reg``, ``a_par_reg``, ``op1_b_reg``, 2 each), ``emit_word``
+(3), ``qf_data`` (2) and ``u_res.n_acc_reg`` (2). The report prints each miss
+with its cell, pin, stuck value and cycles.
 
 ``make detect-pe`` prints the report with every miss and writes it to
 ``build/detect/pe.report``. A stopped run resumes from
@@ -610,29 +585,18 @@ other chain has an operation in flight is not credited, because lkb_fmgr
 then lets the other chain commit. The report gives the alarm sources of each
 detected fault, with a count per source.
 
-lkb_fadd runs as two copies in lockstep (``design.rst``). On the RTL of
-commit 942b5d8 the netlist has 167,048 faults in lkb_fadd, 134,132 after
-collapsing. ``make detect-fadd`` with ``DETECT_JOBS=1`` was run on this
-whole list and did not finish. It was stopped after 72 minutes with one of
-its 33 batches done: 4,095 faults, 3% of the list. On them the coverage is
-96.15%, below the target: 50 detected (35 by lkb_fadd's own compare and 15
-by lkb_resid), 2 missed, 1,379 with no effect and 2,664 alarm only. Both
-misses are stuck outputs of flops of the held write data, which lie after
-the copies' compare:
-
-- ``u_fadd.wr_data``: ``u_fadd.wr_data[40]$_SDFF_PN0_/Q`` stuck at 1,
-  ``bank5_word1_wdata[8]`` wrong in cycle 2,249, consumed in cycle 2,251
-- ``u_fadd.wr_data``: ``u_fadd.wr_data[59]$_SDFF_PN0_/Q`` stuck at 0,
-  ``bank5_word1_wdata[27]`` wrong in cycle 2,249, consumed in cycle 2,251
-
-Neither raised an alarm in time. With 52 faults that corrupt a result, the
-sample is too small to give the coverage of the whole list. Both misses lie
-in the main copy's held write data, which that RTL did not hold a second
-time. The check copy's write data is now held beside it and compared at the
-port, so a write whose two held copies differ is dropped and raises FADD
-(``design.rst``, vector unit). ``test-fadd-smoke`` makes the two faults on an
-NINV write (bit 40 flipped, bit 59 stuck) and expects FADD before ``op_end``
-and no row written. ``make detect-fadd`` has not been run since that change.
+lkb_fadd runs as two copies in lockstep (``design.rst``). On the current RTL
+the netlist has 168,212 faults in lkb_fadd, 135,060 after collapsing.
+``make detect-fadd`` with ``DETECT_JOBS=3`` simulated the whole list in
+8,484 s on eight cores shared with other long runs. It gives 99.12%, above
+the 99% target: 2,133 detected (2,104 by lkb_fadd's own alarms and 29 by
+lkb_resid), 19 missed, 45,756 with no effect and 87,152 alarm only. Every
+miss lies after the copies' compare, on the registers that leave lkb_fadd
+unchecked: ``done_chain`` (8) and ``done`` (5), which signal the end of an
+operation, and the compare alarm register and
+the held write request (4 and 2), whose stuck values drop a bank write
+(``bank1_word0_ce`` or ``bank5_word0_ce``) with no alarm. The report prints
+each miss with its cell, pin, stuck value and cycles.
 
 An earlier sample ran on the RTL before the last timing change of lkb_fadd.
 On a random sample of 24,570 of its 132,116 collapsed
@@ -1393,21 +1357,18 @@ verdict names them.
 ==================  =========================================  ============
 Run                 Result                                     Run time
 ==================  =========================================  ============
-``gate-pe``, mm     6,160 rows compared, no mismatch, no X     929 s
-``gate-pe``, prod   1,181 rows compared, no mismatch, no X     253 s
-``gate-pe``, qloop  497 rows compared, no mismatch, no X       221 s
-``gate-pe``, flush  1,946 rows compared, no mismatch, no X     482 s
+``gate-pe``, mm     FAIL, 6,328 rows, no mismatch, late X      253 s
+``gate-pe``, prod   FAIL, 1,223 rows, no mismatch, late X      34 s
+``gate-pe``, qloop  FAIL, 505 rows, no mismatch, late X        34 s
+``gate-pe``, flush  FAIL, 1,961 rows, no mismatch, late X      81 s
 ``gate-top``        PASS, 2 jobs, 6,208 cycles, no X           940 s
 ==================  =========================================  ============
 
-In the PE netlist 1,297 of the 1,665 flops are known after reset, and none of
-them was X later in any run. The four replays ran side by side under
-``make -j4 gate-pe``, which took 17 minutes in all with the compile of the
-netlist (about 2 minutes) on a heavily loaded machine. A replay with one
-output bit of one recorded row flipped fails as it should. The vectors were
-recorded from seed 1 of each test, on the RTL before the resets below were
-added. Those resets do not touch the PE, so its netlist is the same, and
-``gate-pe`` was not run again.
+The ``gate-pe`` rows are of the current RTL. In its PE netlist 1,344 of the
+1,696 flops are known after reset, and in every replay X later reaches some
+of them (Known issues), although no output differs from the RTL or is X. A
+replay with one output bit of one recorded row flipped fails as it should.
+The ``gate-top`` row is of the current RTL as well.
 
 Tracing the X sources
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1528,33 +1489,27 @@ not built yet, or a weakness found by a probe or by reasoning.
   flip has committed, and on the 2.5% of converged runs that are carried to
   the end. A run shifted by an odd number of cycles never converges, because
   the phase bits stay in the digest, so it runs to the end.
-- ``make detect-fadd`` did not finish on the whole list of the RTL of
-  commit 942b5d8. It simulated 4,095 of the 134,132 collapsed faults before
-  it was stopped, and on them the coverage is 96.15% (50 of 52), below the
-  99% target. Both misses are stuck outputs of the held write data register
-  (``u_fadd.wr_data`` bits 40 and 59), after the copies' compare, and
-  corrupt a bank write with no alarm before the next commit decision. The
-  held data is now compared with the check copy's at the port, and
-  ``make detect-fadd`` has not been run since. The coverage of 100.00%
-  measured earlier comes from a random sample of 24,570 faults on the RTL
-  before the last timing changes of lkb_fadd (the zero detect of the lanes, the PRODNT
-  bit and the held write). ``make detect-sample`` has not been run on the
-  held write either. The whole list was run only by the earlier harness that
-  simulated lkb_fadd alone. The harness credits neither an alarm that names one chain
-  while the other chain has an operation in flight nor lkb_fmgr's own
-  ``op_end`` failure, so its figure is a lower bound.
+- ``make detect-fadd`` misses 19 stuck-at faults of the whole list, all on
+  registers after lkb_fadd's copy compare (``done``, ``done_chain``, the
+  compare alarm register and the held write request), which no check
+  watches. The harness credits neither an alarm that names one chain while
+  the other chain has an operation in flight nor lkb_fmgr's own ``op_end``
+  failure, so its figure is a lower bound.
 - A compare alarm of lkb_fadd's two copies names word 0, not the word
   index. The alarm that names one chain when only the written data differs
   has no test with two multiplications in flight. A stuck input net ahead of
   both copies (a ``rd_data`` bit, for example) corrupts both alike and is
   seen only by lkb_resid.
-- ``make detect-pe`` did not finish on the whole list of the final RTL
-  (commit 942b5d8). It simulated 57,294 of the 308,458 collapsed faults (a
-  random sample) before it was stopped, so the PE's coverage of 99.95% is
-  measured on that sample only. Its seven misses, each with no alarm, are
-  listed under "Detection coverage", five of them on the gated start of the fix
-  pass and the inverted ``retired`` input. The PE trace has no retired
-  neighbour.
+- ``make detect-pe`` misses 40 stuck-at faults of the whole list (Detection
+  coverage), most on the start and word count of the fix pass and on the
+  mode decode of a pass start. The PE trace has no retired neighbour.
+- ``make gate-pe`` fails on the current RTL. On all four replays (mm, prod,
+  qloop, flush; 10,017 rows compared) the netlist's outputs equal the RTL's
+  with no X, but 352 of the 1,696 flops are X after reset, and X later
+  reaches flops that reset had made known. The check names the chain bits
+  of forwarded words (``op1_chain_reg``, ``m_op_chain``,
+  ``err_op_chain``). The cause has not been traced. The run took 4 minutes
+  36 seconds with ``make -j4``, the synthesis not counted.
 - A double flip in lkb_seq's job word still ends the job with FAULT under its
   own tag and with its own slot cleared, although the complemented copy
   could let it recover. A prepared descriptor flipped in its own issue cycle

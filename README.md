@@ -107,8 +107,8 @@ the last column. The limits are the specification's, and
 | Retry of both multiplications after a full flush, s = 32 and s = 64 | 143 and 235 cycles | 227 and 329 | `make test-datapath-full` | current RTL |
 | Transient recovery of alarmed runs, RSA-2048, 2,000 flips | 357 of 357 (100%), none in FAULT, wrong or hung | 95% | `make campaign-recovery` | current RTL |
 | Retry cost in the recovery campaign, worst of 337 recovered runs | 144 cycles | 227 | `make campaign-recovery` | current RTL |
-| Stuck-at detection coverage, one PE (random sample of 57,294 of 308,458 collapsed faults, the whole-list run did not finish) | 99.95% (7 misses) | 99% | `make detect-pe` | current PE before the reset of `n_acc_reg` |
-| Stuck-at detection coverage, lkb_fadd with its downstream checks (random sample of 4,095 of 134,132 collapsed faults, 52 of them corrupt a result) | 96.15% (2 misses in the held write data) | 99% | `make detect-fadd` | current RTL |
+| Stuck-at detection coverage, one PE, whole list of 311,276 collapsed faults | 99.94% of 70,948 faults that corrupt a result (40 misses) | 99% | `make detect-pe` | current RTL |
+| Stuck-at detection coverage, lkb_fadd with its downstream checks, whole list of 135,060 collapsed faults | 99.12% of 2,152 faults that corrupt a result (19 misses) | 99% | `make detect-fadd` | current RTL |
 | Line coverage at the reduced size, all modules together (three modules of constant functions are under 90%) | 96.4% (1,406 of 1,458 lines) | 90% | `make coverage-ci` | current RTL |
 | Coverage points on blocks and branch arms at the reduced size | 97.7% (693 of 709) | 90% | `make coverage-ci` | current RTL |
 | Drawn mutant rows that are killed (the table holds 31) | 30 of 31, and row 29 waived | every row killed or waived, at most two waived | `make mutants` | current RTL |
@@ -122,7 +122,7 @@ the last column. The limits are the specification's, and
 | Whole design, worst slack from `rst_n` at its 625 ps budget | +187.6 ps | 0 | `make synth` | current RTL |
 | Whole design, cells | 2,202,661 | | `make synth` | current RTL |
 | Layout of one PE: routed, no DRC violation, no negative setup or hold slack | not routed; after global routing, setup -8.1 ps at WC on one input path (478 MHz) and hold +14.6 ps at BC; detailed routing stopped after its first iteration with 9,541 violations | routed, clean | `make pnr` | current PE before the reset of `n_acc_reg` |
-| Netlist of one PE from X against the RTL, four datapath tests | same outputs on every compared cycle | same | `make gate-pe` | RTL before the PE-local checks and the reset of `n_acc_reg` |
+| Netlist of one PE from X against the RTL, four datapath tests | fails: no mismatch on 10,017 compared rows and no X on an output, but 352 of 1,696 flops are X after reset, and X later reaches known flops (cause not traced) | same, every flop known after reset | `make gate-pe` | current RTL |
 | Netlist of the reduced top level from X: known control outputs after reset, one MONTMUL and one MODEXP against the reference model | passes, no X on an output or a known flop in 6,208 cycles | passes | `make gate-top` | current RTL |
 | Cold CI run from a clean clone, eight cores | 33 minutes | 30 minutes (aim) | `make ci` | CI before `coverage-ci` and `formal-ci` joined it, not timed since |
 
@@ -142,9 +142,10 @@ The known issues of `doc/verification.rst` list every test that fails,
 every missed target and every weakness found by reasoning. The main open
 items are these:
 
-- The recovery campaign and the whole fault lists of `make detect` have not
-  finished on the current RTL. The sample of lkb_fadd's faults that did run
-  has two misses in the held write data, below the 99% target.
+- `make gate-pe` fails on the current RTL. The PE netlist matches the RTL on
+  every compared cycle, but X reaches flops that reset had made known (the
+  check names the chain bits of forwarded words, `op1_chain_reg`,
+  `m_op_chain` and `err_op_chain`). The cause has not been traced.
 - `make pnr` has not produced a routed PE. After global routing the PE
   misses 480 MHz by 8.1 ps on one input path. The top level (about 2.2
   million cells) is too large to lay out on these machines, so only the PE
@@ -152,8 +153,7 @@ items are these:
 - Before placement, two groups of paths outside the PE (in lkb_seq and
   into the array's second alarm record) have less margin than the PE's
   layout lost to wires and the clock tree, and the top level is not laid
-  out. `make gate-pe` has not been run
-  since the last reset added to the PE.
+  out.
 - A cold `make ci` has not been timed since `coverage-ci` and `formal-ci`
   joined CI. `doc/verification.rst` (CI time) estimates it from its parts.
 - A flip of lkb_seq's step state or checkpoint in the cycle of an issue or
