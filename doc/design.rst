@@ -46,7 +46,7 @@ Reset and sweep
 Every control register is reset synchronously by ``rst_n``. Most datapath
 registers are not. They are loaded before they are read, under a valid bit
 or a state that reset clears, so their value out of reset does not matter.
-We reset a datapath register only where its value reaches a reset register or
+We reset a datapath register where its value reaches a reset register or
 an output in every cycle, valid or not, because an unknown value there would
 make that register or output unknown in a gate-level simulation from X. These
 are:
@@ -59,6 +59,11 @@ are:
 - the burst address, ID, refusal and read pipeline registers of the AXI4
   window, and the address, data and strobe holding registers of the AXI4-Lite
   slave
+
+The residue of N in the fix-pass check of the PE (``n_acc_reg`` of
+lkb_mmpe_res) is reset as well. Its load ignores the old value, but in the
+netlist the load shares one adder with the accumulation, so an unknown old
+value would never clear in a gate-level simulation.
 
 Memory contents are not reset by the flop reset. Instead lkb_opmem starts its
 zeroization sweep in the first cycle after reset ends. The sweep writes zero to every row

@@ -56,7 +56,7 @@ Target            What it does
 The longest chains start first: the two syntheses of the detection sample,
 ``formal-ci``, the full-size and campaign models, and the top-level coverage
 model (``ci-cov-top``, which ``coverage-ci`` waits for). Under ``make ci`` a
-mutant row no longer waits for its unit's test on the usual model, which CI
+mutant row does not wait for its unit's test on the usual model, which CI
 does not build. A unit test that fails on the unchanged RTL fails
 ``coverage-ci`` instead, so CI still fails.
 
@@ -74,40 +74,47 @@ result.
 CI time
 ~~~~~~~
 
-A cold run is one from a clean clone with an empty ccache and an empty HOME.
-The last one timed whole ran before ``coverage-ci`` and ``formal-ci`` joined
-CI (the README gives its time), and a warm run of that CI took 8 minutes 29
-seconds on eight cores (63 minutes of CPU time). Nearly all of the difference
-between the two is C++ compilation of the Verilator models. The figures below
-are CPU times (user plus system) of single targets, timed with
-``/usr/bin/time`` one or two at a time, each with a private, empty ccache. The
-machine was shared with other builds and a layout (load average 20 to 33 on
-eight cores), so wall-clock times were inflated three to four times and are
-not used, and the CPU times are probably somewhat high as well.
+A cold run is one from a clean clone with an empty HOME. The ccache of the
+flow lives under ``build/``, so it starts empty as well. ``.ci/run`` on a
+clean clone of the current RTL, with an empty HOME and no other work on the
+machine's eight cores, passed in 13 minutes 30 seconds of wall time. The
+CPU time (user plus system) of ``make -j8 ci`` and everything it started,
+taken with ``/usr/bin/time`` and including the package checks, was
+102 minutes (6,115 s).
+
+On two cores we expect about 51 minutes, half the CPU time, because
+``make ci`` and the coverage sub-make each run two jobs at a time there. No
+run on two cores has been timed.
+
+The table gives the CPU times (user plus system) of the largest single
+items, each timed alone or beside one other with a private, empty ccache.
+They were taken on an earlier RTL (before the current lkb_seq, lkb_fadd,
+lkb_regs and AXI4 window), before the grouping of the C++ below, and on a
+machine shared with other builds and a layout (load average 20 to 33 on
+eight cores). They are therefore high, and they add up to more than the
+whole cold run.
 
 ===================================================  ============  ==================================
-Item                                                 CPU time      How it was found
+Item                                                 CPU time      Note
 ===================================================  ============  ==================================
-Synthesis of one PE (``synth-pe``)                   415 s         timed, Yosys and ABC 369 s on one
-                                                                   core (251 s in an earlier run)
-Synthesis of lkb_fadd and its checking units         427 s         timed earlier, Yosys and ABC
-(``synth-fadd-detect``)                                            379 s on one core
-Detection sample of the PE, 300 faults               209 s         timed earlier, with flattening
-Detection sample of lkb_fadd, 300 faults             386 s         timed earlier, with flattening
-Both detection traces                                16 s          timed earlier
-Full-size PE library and top-level model             351 s         timed earlier (62 and 289 s)
-Reduced datapath model (``test-datapath-reduced``)   184 s         timed, 19.4 MB of C++
-Its 66 runs (22 tests, three seeds)                  141 s         timed
-One datapath mutant row (row 13)                     132 s         timed, build and runs, with the
+Synthesis of one PE (``synth-pe``)                   415 s         Yosys and ABC 369 s on one core
+Synthesis of lkb_fadd and its checking units         427 s         Yosys and ABC 379 s on one core
+(``synth-fadd-detect``)
+Detection sample of the PE, 300 faults               209 s         with flattening
+Detection sample of lkb_fadd, 300 faults             386 s         with flattening
+Both detection traces                                16 s
+Full-size PE library and top-level model             351 s         62 and 289 s
+Reduced datapath model (``test-datapath-reduced``)   184 s         19.4 MB of C++
+Its 66 runs (22 tests, three seeds)                  141 s
+One datapath mutant row (row 13)                     132 s         build and runs, with the
                                                                    unchanged objects in the cache
-The same row with the model's fast code at -O0       104 s         timed, not adopted (below)
-Rows 31, 23 and 2, as under ``make ci``              50, 56, 71 s  timed, lighter load (14 to 21)
-``formal-ci``, 22 proofs                             366 s         timed, 18 min 47 s of wall time
-                                                                   with ``FORMAL_JOBS=2``
-Reduced top-level model, usual                       390 s         timed, no longer built by CI
-Its 72 runs (``coverage-ci``'s top-level set)        1,608 s       timed, no longer run by CI
-``coverage-ci``, whole, with one datapath seed       4,628 s       timed, 1,813 s of it the 72
-                                                                   top-level runs (sampled per run)
+The same row with the model's fast code at -O0       104 s         not adopted (below)
+Rows 31, 23 and 2, as under ``make ci``              50, 56, 71 s  lighter load (14 to 21)
+``formal-ci``, 22 proofs                             366 s
+Reduced top-level model, usual                       390 s         not built by CI
+Its 72 runs (``coverage-ci``'s top-level set)        1,608 s       not run by CI
+``coverage-ci``, whole, with one datapath seed       4,628 s       1,813 s of it the 72 top-level
+                                                                   runs (sampled per run)
 ===================================================  ============  ==================================
 
 Of the 184 s of the datapath model, the fast code (the evaluation functions)
@@ -120,26 +127,26 @@ came from the cache (11 of its 15 compiler calls). Rows 31, 23 and 2, run as
 ``make ci`` runs them (under ``make -j``, with the grouping below and the
 cache filled by other builds of the same model), missed the cache in only one
 or two of their 15 calls. Under ``make ci`` the other rows of a test therefore
-wait for its first row, which fills the cache for them. The
-fast code at ``-O0`` saved 28 s on row 13, which two runs kill, but its
-simulations run slower, and a row that is killed late, by the cycle watchdog
-for example, would cost more than it saves, so the rows keep ``-Os``.
+wait for its first row, which fills the cache for them. The fast code at
+``-O0`` saves 28 s on row 13. Its simulations run slower, though, and a row
+that is killed late (by the cycle watchdog, for example) would lose more
+than it saves, so the rows keep ``-Os``.
 
 How the C++ is split matters as well. Run alone, a build passes ``-j`` to
 Verilator, which then concatenates the model's files into one per job. Under
-``make -j``, as in CI, a build passes only ``--verilate-jobs``, and Verilator
-then compiled each of its files on its own, loading the precompiled header
-(86 MB for the datapath model) into each: 74 compiler calls for the datapath
-coverage model and 169 for the top-level one. The datapath model took 204 s
-that way and 164 s with ``--output-groups`` set to ``JOBS``, so every build
-under ``make -j`` now groups its files too (``VL_JOBS`` in the Makefile).
+``make -j`` a build passes only ``--verilate-jobs``, and Verilator would then
+compile each of its files on its own, loading the precompiled header (86 MB
+for the datapath model) into each. That makes 74 compiler calls for the
+datapath coverage model and 169 for the top-level one. The datapath model
+took 204 s that way and 164 s with ``--output-groups`` set to ``JOBS``, so
+every build under ``make -j`` groups its files (``VL_JOBS`` in the
+Makefile).
 
 The syntheses are single processes: ABC maps one module at a time, and we
 found no setting that makes them faster without changing the netlist that the
-product uses. The chain of lkb_fadd's synthesis and its sample, about 13.5
-minutes of one core when it was timed, stays the longest in CI and starts
-first, with the PE's synthesis (about 10.5 minutes with its sample) and
-``formal-ci``.
+product uses. The chain of lkb_fadd's synthesis and its sample (about 13.5
+minutes of one core in the timings above) is the longest, so it starts first, with the PE's
+synthesis (about 10.5 minutes with its sample) and ``formal-ci``.
 
 Sharing the coverage models saves the usual builds and runs of the unit tests
 and the reduced top-level tests, which CI would otherwise run in addition to
@@ -151,52 +158,9 @@ The coverage models cost little at run time. The 72 top-level runs took
 1,813 s on the coverage model against 1,608 s on the usual one (``corners``
 122 s against 108 s, ``crt_blind`` 90 against 88, ``retry_soak_a`` 87
 against 90), and a datapath run took about 1.3 times as long. Their builds
-cost more: of the 4,628 s of ``coverage-ci``, about 2,700 s went to the ten
-coverage models and the report. Those builds ran under ``make -j`` with one
-compiler call per file, before the grouping above.
-
-Adding the items up gives the cold run below, in CPU-minutes. Where an item
-was not timed as it now runs, it is estimated and marked so.
-
-=========================================================  ===========
-Item                                                       CPU-minutes
-=========================================================  ===========
-Both syntheses, samples and traces                         24
-Full-size models and the full-size runs of ``test-top``    9 (runs estimated)
-Campaign model and sample                                  9 (estimated)
-``lint`` and ``elab``                                      3 (estimated)
-31 drawn mutant rows                                       35 to 55 (estimated from the timed rows)
-``formal-ci``                                              6
-``coverage-ci`` with three datapath seeds                  79 (timed with one seed)
-Total                                                      165 to 185
-=========================================================  ===========
-
-On eight cores that gives 21 to 23 minutes at the very best, and the chain of
-lkb_fadd's synthesis and its sample gives about 13.5 (more if it has grown
-like the PE's), so we expect 23 to 28 minutes, within the half hour that the
-specification aims at once every unit runs at the top level. The largest items
-are the coverage builds and runs and the mutant rows, each of which verilates
-its unit's testbench again. Without the shared models, CI would also build and
-run the usual reduced top-level model (33 CPU-minutes above), the datapath
-model (5) and the smaller unit models, about 50 CPU-minutes more. On two cores
-``make ci`` runs two jobs at a time, and the coverage sub-make two more, so
-the time is about the total over two: 85 to 95 minutes, under the 120-minute
-limit with 25 to 35 minutes to spare. Without the shared models it would be
-about 110 to 120. The grouping of the C++ should take some minutes off these
-figures, which were not measured again with it. These figures are estimates
-from the items above. A whole cold ``make ci`` was not timed with them,
-because the machine stayed at a load average of 20 to 33 on eight cores
-throughout, and a wall-clock time taken there would not say what CI takes.
-
-Later, one whole ``make -j8 ci`` from a fresh clone of the current RTL was
-timed with the shared ccache of the other builds, which held objects of
-earlier RTL, so it was neither cold nor warm. It shared the machine with a
-gate-level run and ``make formal`` (about three cores). It took 26 minutes
-58 seconds of wall time and 9,887 s (165 CPU-minutes) of CPU time, and it
-stopped on one stale reason of ``dv/cov/lines.tsv`` and one mutant row whose
-line had been rewritten, both since fixed. That CPU time alone is about
-83 minutes on two cores before any cold compilation is added, so a cold run
-on two cores may come close to the 120-minute limit.
+cost more. About 2,700 s of the 4,628 s of ``coverage-ci`` in the table went
+to the ten coverage models and the report, built with one compiler call per
+file.
 
 Test targets
 ------------
@@ -251,7 +215,7 @@ Target                         Contents
                                per check domain, and the retry of one chain of a
                                pair with the real lkb_fmgr (``chainretry``), whose
                                cost is checked against the limit. The full build
-                               runs outside CI (see "CI time").
+                               runs outside CI.
 ``test-top``                   lkb_top in the reduced build (4 PEs, 16 words): register
                                rules, RSA_CRT with plain and blinded exponents, all
                                lengths, corner cases, random jobs, queue, zeroize,
@@ -432,9 +396,9 @@ beside the first. The digest holds lkb_seq's count of committed operations,
 so it names the fault-free commit it equals, and the monitor looks it up
 among all fault-free digests instead of counting commits itself. This
 matters after a rollback, where a commit pulse that the rollback takes back
-would leave the monitor's own count one ahead for the rest of the job, so
-those runs used to run to the end (a retry of one chain, for example, never
-matched again). The shift is the cost of the retry. The phase bits stay in
+would leave the monitor's own count one ahead for the rest of the job, and
+such a run would never converge (a retry of one chain, for example, would
+never match again). The shift is the cost of the retry. The phase bits stay in
 the digest, so a run shifted by an odd number of cycles does not converge,
 and it runs to the end.
 
@@ -526,8 +490,7 @@ and not as detected. That makes the figure a lower bound.
 
 The PE is PE 16 of the full-size array, recorded in test ``detect`` (six
 MONTMUL jobs at random lengths, two of them putting the fix pass in PE 16,
-and one MODEXP, 18,068 cycles). With the PE-local checks (``design.rst``)
-its netlist has 393,914 faults, 308,458 after collapsing.
+and one MODEXP, 18,068 cycles).
 
 ``make detect-pe`` with ``DETECT_JOBS=2`` was run on the whole list of the
 current RTL's netlist (397,510 faults, 311,276 after collapsing) in 10,350 s
@@ -550,12 +513,6 @@ with its cell, pin, stuck value and cycles.
 ``build/detect/pe.results``, and ``scripts/detect.py`` with
 ``--report-only`` and the same arguments writes the report of the faults
 done so far, marked as incomplete.
-
-Before the PE-local checks, the whole list of the PE's netlist (390,868
-faults, 306,012 after collapsing) gave 99.14%: 69,378 detected, 601 missed,
-81,676 with no effect and 154,357 alarm only, in 32 minutes on three cores.
-Most of those misses were on ``qf_data`` and on the valid flags of the links,
-results and quotients, whose checks then lay outside the PE.
 
 lkb_fadd is measured together with the units that check its results.
 The wrapper's own timing report is not a figure of the design, because the
@@ -598,25 +555,19 @@ the held write request (4 and 2), whose stuck values drop a bank write
 (``bank1_word0_ce`` or ``bank5_word0_ce``) with no alarm. The report prints
 each miss with its cell, pin, stuck value and cycles.
 
-An earlier sample ran on the RTL before the last timing change of lkb_fadd.
-On a random sample of 24,570 of its 132,116 collapsed
-faults the coverage was 100.00%: 1,231 detected, none missed, 8,437 with no
-effect and 14,902 alarm only, every detection by lkb_fadd's own compare. The
-95% upper bound on the share of misses is 0.24%. Before this harness
-credited lkb_resid and lkb_opmem, the whole list was run with lkb_fadd's own
-alarms only, on an earlier RTL of lkb_fadd and with the
-flattening before the fix of the assignment chains, and gave 100.00% as well:
-12,132 detected, none missed, 44,275 with no effect and 75,305 alarm only of
-131,712 faults, in 90 minutes on three cores. The same sample measured on the
-single copy gave 39.63%, 1,325 of its 1,375 detections by lkb_resid, against
-19.47% with lkb_fadd's own alarms alone.
+The second copy is what makes lkb_fadd's own checks count. A single copy of
+lkb_fadd was measured once, on an earlier RTL, on a random sample of 24,570
+collapsed faults. It reached 39.63% with the checks of all three units
+(1,325 of its 1,375 detections by lkb_resid) and 19.47% with its own alarms
+alone.
 
 CI runs ``make detect-sample``, 300 faults of each unit drawn with a fixed
 seed, and fails if either misses the target or its fault-free machine does
 not reproduce the trace. Both traces are recorded by the full-size top-level
 model of ``test-top``, whose recorders write nothing unless a run names a
-trace file. On the final RTL the lkb_fadd sample has 8 faults
-that corrupt a result, and all 8 are detected.
+trace file. On the current RTL the PE sample has 61 faults that corrupt a
+result and the lkb_fadd sample 6, and all of them are detected (the
+``make ci`` run of "CI time").
 
 Mutants
 -------
@@ -774,29 +725,29 @@ is stopped by the bound assertion ``a_drop_alarms`` of lkb_fadd's hold
 checker, because a write on which the two copies disagree is then held back
 without a FADD alarm.
 
-Rows c60 and c65 survived ``test-seq``, the test first named for them. Its
-upsets do not reach the verification flags of an operation in flight (row
-c60), and every case of it passed with the frame alarm off (row c65, cause not
-traced). Row c60 now names ``test-top-fault:seq_issue``, which flips the
-verification flag of a multiplication in flight and kills the row: the job
-ends in VERIFY instead of being retried. Row c65 now names
-``test-top-fault:seq_frame``, which flips each frame register and expects the
-frame alarm, and that test kills it.
+Rows c60 and c65 are killed at the top level. The upsets of ``test-seq`` do
+not reach the verification flags of an operation in flight (row c60), and
+every case of it passes with the frame alarm off (row c65, cause not
+traced). ``test-top-fault:seq_issue`` flips the verification flag of a
+multiplication in flight and kills row c60, because the job then ends in
+VERIFY instead of being retried. ``test-top-fault:seq_frame`` flips each
+frame register, expects the frame alarm and kills row c65.
 
-Rows c62, c63 and c64 survived ``test-seq`` too. Its only flip of a step counter
-is that of the doubling counter's copy (``upset-dbl``), and without the
-counter compare the microcode compare raises SEQ for it later on, so that
-case, which checks only the alarm source, still passed. No case made the two
-microcode words differ while the counters agreed, and none flipped the
-prepared descriptor. Row c62 now names ``test-top-fault:seq_issue``, whose
-three flips of the prepared descriptor each expect SEQ reason 10 in the error
-log. On row c62's copy the first two flips leave no such entry, and the job of
-the destination flip ends with FAULT. The third flips an opcode bit, so a NOP
-issues and lkb_seq's bound assertion ``a_no_nop`` stops the run, which
-``scripts/mutants.py`` records as the kill. Rows c63 and c64 keep ``test-seq``,
-which has eight new cases for them. The five ``flip-count`` cases flip one bit
-of the program counter, the doubling counter and the window counter of the
-main copy, and of the table counter and the program counter of the twin. The
+Row c62 is killed by ``seq_issue`` as well, whose three flips of the
+prepared descriptor each expect SEQ reason 10 in the error log. No case of
+``test-seq`` flips the prepared descriptor. On row c62's copy the first two
+flips leave no such entry, and the job of the destination flip ends with
+FAULT. The third flips an opcode bit, so a NOP issues and lkb_seq's bound
+assertion ``a_no_nop`` stops the run, which ``scripts/mutants.py`` records
+as the kill.
+
+Rows c63 and c64 are killed by eight cases of ``test-seq``. Without the
+counter compare, the one step counter flip of its other cases (the doubling
+counter's copy, ``upset-dbl``) is still caught later by the microcode
+compare, and that case checks only the alarm source. The five ``flip-count``
+cases flip one bit of the program counter, the doubling counter and the
+window counter of the main copy, and of the table counter and the program
+counter of the twin. The
 three ``flip-ucode`` cases hold one bit of a microcode output wrong for one
 cycle: the destination and the length of A at the twin's port, and the
 destination at the main port. Each case waits for a cycle in which lkb_seq
@@ -847,10 +798,9 @@ imports it) are replaced by ``dv/cov/lkb_cov_exit.cpp``, which writes the
 database first. The top-level testbench exits that way only on a failure, so
 a failing run adds nothing to the merge.
 
-The figures below come from the run of ``make coverage-ci`` inside a whole
-``make ci`` on the current RTL, with every unit test and every top-level run
-passing (``seq_ckpt`` and ``sched_state`` included, since lkb_fmgr got its
-progress limit and lkb_mmsched its state copy). The reasons of
+The figures below come from the run of ``make coverage-ci`` inside the cold
+``make ci`` of "CI time", on the current RTL, with every unit test and every
+top-level run passing (``seq_ckpt`` and ``sched_state`` included). The reasons of
 ``dv/cov/lines.tsv`` were checked against that run. ``make coverage`` at
 full size was not run (see Run time).
 
@@ -867,19 +817,19 @@ at one place, counts a source line as hit when a point that holds it ran,
 and lists every point that never ran with its reason from
 ``dv/cov/lines.tsv``.
 
-Over every module with lines, 1,406 of 1,458 lines (96.4%) and 693 of 709
+Over every module with lines, 1,410 of 1,462 lines (96.4%) and 697 of 713
 points were hit. Three modules stay under the aim of 90%: lkb_mmcsa,
 lkb_secded_enc and lkb_secded_dec lose only constant functions, which run at
-elaboration and never in simulation. lkb_seq has 77 of its 80 lines (96.2%).
+elaboration and never in simulation. lkb_seq has 78 of its 81 lines (96.3%).
 The arm it misses is the rollback with a failed verification held, which
-cannot happen (below). Its microcode copy compare is now reached by the
+cannot happen (below). Its microcode copy compare is reached by the
 ``flip-ucode`` cases of ``test-seq``, and the rollback with a lost checkpoint
 by ``seq_ckpt``.
 
 ====================  =========  =====  =======  ==========  ======
 Module                Lines hit  Lines  Percent  Points hit  Points
 ====================  =========  =====  =======  ==========  ======
-lkb_axi_window.v      19         19     100.0%   7           7
+lkb_axi_window.v      22         22     100.0%   10          10
 lkb_axil_slave.v      7          7      100.0%   3           3
 lkb_bank.v            9          9      100.0%   2           2
 lkb_elog.v            31         31     100.0%   11          11
@@ -919,7 +869,7 @@ lkb_res_vec.v         47         47     100.0%   20          20
 lkb_resid.v           55         55     100.0%   24          24
 lkb_secded_dec.v      0          7      0.0%     0           2
 lkb_secded_enc.v      0          15     0.0%     0           4
-lkb_seq.v             77         80     96.2%    34          35
+lkb_seq.v             78         81     96.3%    35          36
 lkb_seq_desc.v        77         78     98.7%    58          59
 lkb_seq_exp.v         1          1      100.0%   1           1
 lkb_seq_hold.v        1          1      100.0%   1           1
@@ -961,7 +911,7 @@ The uncovered points and their reasons:
   for the localparam masks at elaboration, so it never runs in simulation.
 - ``lkb_secded_enc.v:40`` (block, lines 40-42): Loop of the same constant
   function (check_mask).
-- ``lkb_seq.v:594`` (elsif, lines 594-596): Unreachable by design (by
+- ``lkb_seq.v:600`` (elsif, lines 600-602): Unreachable by design (by
   reasoning, no probe): the failed verification is set only by the commit of
   the compare, which raises VERIFY in the same cycle, and lkb_fmgr aborts
   every event that holds a VERIFY, so no rollback follows it. The arm guards
@@ -1040,8 +990,8 @@ words_33    0        0       0
 words_64    0        0       0
 words_127   0        0       0
 words_128   0        0       0
-other_odd   9        30      63
-other_even  30       149     219
+other_odd   9        35      63
+other_even  40       165     224
 ==========  =======  ======  =======
 
 ===========  =======  ======  =======
@@ -1050,15 +1000,15 @@ Input        montmul  modexp  rsa_crt
 zero         5        1       3
 one          2        2       4
 n_minus_1    4        2       5
-not_below_n  0        78      6
-other        32       103     268
+not_below_n  0        90      6
+other        42       112     273
 ===========  =======  ======  =======
 
 ============  ======  =======
 Exponent      modexp  rsa_crt
 ============  ======  =======
-shorter       177     2
-same          2       252
+shorter       198     2
+same          2       257
 past_1_to_63  1       3
 past_64       3       29
 past_over_64  3       0
@@ -1067,66 +1017,66 @@ past_over_64  3       0
 =======  ==========  ==============  ======  ============  =====
 Source   precompute  exponentiation  garner  verification  retry
 =======  ==========  ==============  ======  ============  =====
-pe_csa   15/0        1/26            0/0     3/0           0/7
+pe_csa   17/0        1/26            0/0     3/0           0/7
 pe_reg   21/0        25/62           2/0     13/0          26/57
 pe_qadd  0/0         0/0             0/0     0/0           0/0
 pe_pass  4/0         1/34            0/0     0/0           1/14
 ring     0/0         0/2             0/0     0/0           0/0
 feed     0/0         0/2             0/0     0/0           0/0
 fixbus   3/3         1/5             0/0     0/0           4/4
-fadd     194/0       25/3            52/0    11/0          335/4
-res_mul  2/0         1/34            0/0     1/0           0/15
+fadd     329/0       28/4            54/0    11/0          595/4
+res_mul  2/0         1/33            0/0     1/0           0/11
 res_tag  4/0         8/9             0/0     3/0           30/10
 res_ctx  0/0         0/0             0/0     0/0           0/0
-seq      13/2        21/8            2/0     12/0          12/2
+seq      13/2        21/8            2/0     12/0          14/2
 ecc      0/0         0/2             0/0     0/0           0/0
-arr_ctl  2/0         11/2            0/0     2/0           0/0
-verify   0/0         0/0             0/0     3/0           0/0
+arr_ctl  2/0         15/2            0/0     2/0           0/0
+verify   0/0         0/0             0/0     6/0           0/0
 =======  ==========  ==============  ======  ============  =====
 
 ==============================================  ====
 Bin                                             Hits
 ==============================================  ====
-cg_crt.cp_pq.p_above_q                          226
+cg_crt.cp_pq.p_above_q                          231
 cg_crt.cp_pq.p_below_q                          60
-cg_event.cp_during.idle                         211
-cg_event.cp_during.in_job                       16
-cg_event.cp_kind.lock                           12
-cg_event.cp_kind.reset                          205
-cg_event.cp_kind.zeroize                        10
+cg_event.cp_during.idle                         330
+cg_event.cp_during.in_job                       149
+cg_event.cp_kind.lock                           51
+cg_event.cp_kind.reset                          251
+cg_event.cp_kind.zeroize                        177
 cg_event.x_kind_during.lock_x_idle              0
-cg_event.x_kind_during.lock_x_in_job            12
-cg_event.x_kind_during.reset_x_idle             203
-cg_event.x_kind_during.reset_x_in_job           2
-cg_event.x_kind_during.zeroize_x_idle           8
-cg_event.x_kind_during.zeroize_x_in_job         2
-cg_first.cp_after.lock                          10
-cg_first.cp_after.lock_sweep_end                11
-cg_first.cp_after.reset_release                 98
-cg_first.cp_after.reset_sweep_end               89
+cg_event.x_kind_during.lock_x_in_job            51
+cg_event.x_kind_during.reset_x_idle             244
+cg_event.x_kind_during.reset_x_in_job           7
+cg_event.x_kind_during.zeroize_x_idle           86
+cg_event.x_kind_during.zeroize_x_in_job         91
+cg_first.cp_after.lock                          32
+cg_first.cp_after.lock_sweep_end                41
+cg_first.cp_after.reset_release                 159
+cg_first.cp_after.reset_sweep_end               132
 cg_first.cp_after.zeroize_command               2
-cg_first.cp_after.zeroize_sweep_end             11
-cg_first.cp_port.axi                            21
-cg_first.cp_port.axil                           200
-cg_first.x_after_port.lock_sweep_end_x_axi      10
-cg_first.x_after_port.lock_sweep_end_x_axil     1
+cg_first.cp_after.zeroize_sweep_end             57
+cg_first.cp_port.axi                            90
+cg_first.cp_port.axil                           333
+cg_first.x_after_port.lock_sweep_end_x_axi      38
+cg_first.x_after_port.lock_sweep_end_x_axil     3
 cg_first.x_after_port.lock_x_axi                2
-cg_first.x_after_port.lock_x_axil               8
-cg_first.x_after_port.reset_release_x_axi       1
-cg_first.x_after_port.reset_release_x_axil      97
-cg_first.x_after_port.reset_sweep_end_x_axi     1
-cg_first.x_after_port.reset_sweep_end_x_axil    88
+cg_first.x_after_port.lock_x_axil               30
+cg_first.x_after_port.reset_release_x_axi       6
+cg_first.x_after_port.reset_release_x_axil      153
+cg_first.x_after_port.reset_sweep_end_x_axi     5
+cg_first.x_after_port.reset_sweep_end_x_axil    127
 cg_first.x_after_port.zeroize_command_x_axi     1
 cg_first.x_after_port.zeroize_command_x_axil    1
-cg_first.x_after_port.zeroize_sweep_end_x_axi   6
-cg_first.x_after_port.zeroize_sweep_end_x_axil  5
+cg_first.x_after_port.zeroize_sweep_end_x_axi   38
+cg_first.x_after_port.zeroize_sweep_end_x_axil  19
 cg_queue.cp_submit.fills_last                   2
 cg_queue.cp_submit.refused_full                 3
 cg_queue.cp_submit.refused_locked               5
-cg_queue.cp_submit.refused_sweep                681
-cg_queue.cp_submit.to_empty                     557
-cg_queue.cp_submit.to_partial                   35
-cg_retired.cp_retired.none                      541
+cg_queue.cp_submit.refused_sweep                686
+cg_queue.cp_submit.to_empty                     751
+cg_queue.cp_submit.to_partial                   41
+cg_retired.cp_retired.none                      730
 cg_retired.cp_retired.pe_1                      35
 cg_retired.cp_retired.pe_2                      3
 cg_retired.cp_retired.pe_3                      3
@@ -1145,12 +1095,6 @@ words, MODEXP from 32 words up and RSA_CRT at 128 words are run only by
 are not written yet, and it fails until they are. The alarm, retirement and
 first-cycle bins are reached by the fault and retry tests, which run in the
 reduced build only.
-
-Against the run before the latest merges, 18 alarm bins more are hit, and a
-few that were hit then are holes now (``fadd/precompute/two``,
-``fixbus/garner/one``, ``pe_reg/precompute/two`` and
-``res_mul/retry/one``). Those are listed with the other missing alarm tests.
-The reason was not looked into.
 
 The holes, grouped by reason (alarm bins as source/phase/flight):
 
@@ -1236,7 +1180,7 @@ The holes, grouped by reason (alarm bins as source/phase/flight):
 Tests written for the holes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-These tests were added for the holes of the earlier run. Their expected
+These tests close holes of the report. Their expected
 values come from the reference model, and each runs in the reduced build.
 
 ===================================  ==============================================
@@ -1285,21 +1229,13 @@ reach it (``lock/axi``).
 Run time
 ~~~~~~~~
 
-The run of ``make coverage-ci`` above took 73 minutes (4,362 s, measured
-around the make command) with JOBS=2 on a machine shared with other work,
-whose load average stayed between 20 and 34 on 8 cores, so it is not the CI
-figure. The unit models were built and run in the first 19 minutes, two at
-a time, the top-level coverage model then took 17 minutes to build (12
-minutes in a build of its own earlier), and the 77 top-level runs took 37
-minutes, two at a time. For 12 of those minutes ``seq_ckpt`` ran beside the
-others, waiting for its watchdog until it was stopped, which the committed test no longer
-does. The make command ended with an error because ``test-top-fault``
-failed before ``TOP_KNOWN_FAIL`` listed the two new tests, so the report was
-run by hand on the same build folder.
+``make coverage-ci`` has been timed only inside the cold ``make ci`` of "CI
+time".
 
 ``make coverage`` at full size was not run, because it could not finish in
 the time there was. It adds the full-size top-level model and the flat
-full-size datapath model, whose ordinary build is already the longest in CI.
+full-size datapath model, whose ordinary build is the project's longest and
+runs outside CI.
 
 Gate-level check
 ----------------
@@ -1361,103 +1297,74 @@ Run                 Result                                     Run time
 ``gate-pe``, prod   FAIL, 1,223 rows, no mismatch, late X      34 s
 ``gate-pe``, qloop  FAIL, 505 rows, no mismatch, late X        34 s
 ``gate-pe``, flush  FAIL, 1,961 rows, no mismatch, late X      81 s
-``gate-top``        PASS, 2 jobs, 6,208 cycles, no X           940 s
+``gate-top``        PASS, 2 jobs, 6,208 cycles, no X           345 s
 ==================  =========================================  ============
 
 The ``gate-pe`` rows are of the current RTL. In its PE netlist 1,344 of the
 1,696 flops are known after reset, and in every replay X later reaches some
 of them (Known issues), although no output differs from the RTL or is X. A
 replay with one output bit of one recorded row flipped fails as it should.
-The ``gate-top`` row is of the current RTL as well.
+The whole target took 4 minutes 36 seconds with ``make -j4``, the synthesis
+not counted.
 
-Tracing the X sources
-~~~~~~~~~~~~~~~~~~~~~
+The ``gate-top`` row is of the current RTL. Both jobs (a 128-bit MONTMUL in
+304 cycles and a 96-bit MODEXP in 3,657 cycles) completed with the results
+of the reference model. No output was X after reset, and 22,304 of the
+netlist's 26,759 flops were known after reset and none of them was X later,
+in 6,208 cycles. The whole target took 404 s with the monitor and the
+compile, after 538 s of ``make synth-reduced``, on eight cores that also ran
+``make formal``.
 
-On the earlier RTL, ``gate-top`` failed. Control flops were X from cycle 24,
-right after reset (``alarm_reg`` of lkb_mmarray, ``commit_slot_d_reg`` and
-``commit_slot_d2_reg`` of lkb_resid and the stage registers of its read
-streams), and from cycle 2,367 ``s_axi_awready`` and ``s_axi_arready`` were
-X. The control flops were reset registers loaded in every cycle, valid or
-not, from a datapath register without a reset, so the X was real and not a
-quirk of the cell models:
+Resets that the X check needs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- the stage registers of the seven read streams of lkb_resid take the read
-  data and side fields of lkb_opmem (``rd_data_reg``, ``rd_side_reg``)
-- ``alarm_reg`` and ``alarm2_reg`` of the array take the destination slot of
-  each schedule (``dst_slot_reg``) and, through the ring check, the ring
-  buffer's head word (``ring_head_reg``), and lkb_fmgr's
-  ``stage_alarm2_reg`` takes ``alarm2_reg``
-- ``commit_slot_d_reg`` takes the destination slot of the committing chain
-  (``dst_slot_reg`` of lkb_resid)
+A reset register that loads in every cycle, valid or not, from a register
+without a reset takes that register's X, in the netlist and in the RTL alike.
+The RTL therefore resets every datapath register whose value reaches a reset
+register or an output in every cycle (``design.rst``, Reset and sweep). Such
+a source is found by tracing the input cone of a register that goes X, in a
+flattened Yosys model of the RTL, back to the first register without a
+reset. In the reduced top level they are:
 
-We found them by simulating the RTL itself from X in Icarus with the same
-testbench, which shows the same X in the same registers, and tracing the
-input cone of each register in a flattened Yosys model of the RTL back to the
-first register without a reset. The fix gives each of those registers a
-synchronous reset. We also reset the registers behind the AXI4 and AXI4-Lite
-outputs and the window's refusal checks (the storage of lkb_fifo, the
-window's burst row, ID, refusal and read pipeline registers, lkb_opmem's host
-read data and the AXI4-Lite holding registers), so that every output is
-known from reset on and the testbench now checks the payload outputs in
-every cycle. None of this changes anything after reset. doc/design.rst lists
-these registers. The RTL run from X in Icarus then showed no reset register
-at X up to cycle 400 and no output at X, but it is not a full check: the
-operand descriptor of lkb_seq goes X when the first job starts, because
-Icarus does not evaluate again a continuous assignment of a function
-(``resolve`` in lkb_seq_desc) when a module signal that the function reads
-changes, so that run cannot complete a job. The netlist has no such
-functions.
+- the read data and side fields of lkb_opmem (``rd_data_reg``,
+  ``rd_side_reg``), which the stage registers of the seven read streams of
+  lkb_resid take
+- the destination slot of each schedule of the array (``dst_slot_reg``) and,
+  through the ring check, the ring buffer's head word (``ring_head_reg``),
+  which ``alarm_reg`` and ``alarm2_reg`` of the array take, and lkb_fmgr's
+  ``stage_alarm2_reg`` after them
+- the destination slot of the committing chain (``dst_slot_reg`` of
+  lkb_resid), which ``commit_slot_d_reg`` takes
+- the registers behind the AXI4 and AXI4-Lite outputs and the window's
+  refusal checks (the storage of lkb_fifo, the window's burst row, ID,
+  refusal and read pipeline registers, lkb_opmem's host read data and the
+  AXI4-Lite holding registers), so that every output is known from reset on
+  and the testbench can check the payload outputs in every cycle
 
-On the netlist of the current RTL, in which ``n_acc_reg`` of the PE has its
-synchronous reset too (below), ``gate-top`` passes. Both jobs (a 128-bit
-MONTMUL in 304 cycles and a 96-bit MODEXP in 3,657 cycles) completed with
-the results of the reference model. No output was X after reset, and 22,304
-of the netlist's 26,759 flops were known after reset and none of them was X
-later, in 6,208 cycles. The simulation took 940 s and the whole target
-20 minutes 28 seconds with the monitor and the compile, after 20 minutes of
-``make synth-reduced``, on a machine shared with other long runs.
-``gate-pe`` was not run again on the PE with that reset.
+None of these resets changes anything after reset.
 
-On the netlist with the other resets but not that one, ``gate-top`` failed
-later than before. No
-control flop and no output was X from reset through the sweep (which ended
-at cycle 2,103, as in the RTL run) and the loading, submission and start of
-the MONTMUL. At cycle 2,366, at the end of the fix pass of that
-multiplication, ``err_iter`` and ``err_pass`` of PE 3 went X, then
-``alarm_reg`` of the array, lkb_fmgr, both copies of lkb_fadd and
-lkb_resid. From cycle 2,372 ``s_axi_awready`` and ``s_axi_arready`` were X
-and the run could not continue. The READY outputs went X at the same point
-of the run on the earlier RTL, so that was most likely this cause too and
-not the window. We stopped it at about cycle 2,390, after
-9.5 minutes of simulation (about 4 cycles a second on a heavily loaded
-machine). The whole target up to then took 13.8 minutes, 4.3 of them for the
-monitor and the compile of the netlist, which has 26,672 flops.
-
-We traced it on a dump of that run. The fix pass loads the residue of N in
-lkb_mmpe_res (``n_acc_reg``, no reset) with ``fix_clear_hi`` and then
-accumulates into it. In the netlist the load and the accumulate share one
-adder, so the old value of ``n_acc_reg`` still reaches the gates of its next
-value when it is loaded, and the cell models do not mask it. An X in
-``n_acc_reg`` therefore never clears (bit 15 stayed X after the load at
-cycle 2,358, although the fix word was known), ``fix_mul_reg`` and the fix
-pass check are X, and the reset error registers of the PE load the X. As in
-the RTL, the load ignores the old value, so the X is a pessimism of the
-simulation of the shared adder. A synchronous reset of ``n_acc_reg`` ended
-it (the passing run above). Why ``gate-pe`` did not show it has not been
-looked into. Its PE
-netlist comes from a synthesis of its own (``make synth-pe``).
+``n_acc_reg`` of lkb_mmpe_res, the residue of N in the PE's fix-pass check,
+is reset for another reason. The fix pass loads it with ``fix_clear_hi`` and
+then accumulates into it, and the load ignores the old value. In the netlist
+the load and the accumulation share one adder, so the old value still
+reaches the gates of the next one, and the cell models do not mask it.
+Without the reset an X from power-up never clears, and ``fix_mul_reg``, the
+fix-pass check and then the reset error registers of the PE go X. The X is a
+pessimism of the simulation of the shared adder, not a fault of the
+hardware. The last run without this reset, on the reduced netlist of an
+earlier RTL, lost ``s_axi_awready`` and ``s_axi_arready`` to X six cycles
+after the end of the first fix pass.
 
 The X check fails when a reset is missing. In a copy of the reduced netlist
-we removed the reset of lkb_opmem's ``rd_side_reg`` (each of its 88 flops
-keeps its value while ``rst_n`` is low, as a flop without reset does) and
-ran ``gate-top`` on it with ``+WATCHDOG=200``. The stage registers of the
-read streams of lkb_resid (``s1_code``, ``s1_slot``, ``s2_tag`` and the
-others) were X from cycle 23, the first cycle after reset, 22,065 of the
-26,672 flops were known after reset, and ``scripts/gate_check.py`` failed
-the run and named them. This is a deliberate test bug, applied to a copy in
-the build folder only. We changed the netlist and not a copy of ``rtl/``
-because a second synthesis of the reduced build took about 50 minutes on the
-loaded machine.
+of an earlier RTL (26,672 flops), not repeated on the current RTL, we removed
+the reset of lkb_opmem's ``rd_side_reg`` (each of its 88 flops keeps its
+value while ``rst_n`` is low, as a flop without reset does) and ran
+``gate-top`` on it with ``+WATCHDOG=200``. The stage registers of the read
+streams of lkb_resid (``s1_code``, ``s1_slot``, ``s2_tag`` and the others)
+were X from cycle 23, the first cycle after reset, 22,065 of the 26,672
+flops were known after reset, and ``scripts/gate_check.py`` failed the run
+and named them. This is a deliberate test bug, applied to a copy of the
+netlist in the build folder only, which saves a second synthesis.
 
 Known issues
 ------------
@@ -1503,13 +1410,11 @@ not built yet, or a weakness found by a probe or by reasoning.
 - ``make detect-pe`` misses 40 stuck-at faults of the whole list (Detection
   coverage), most on the start and word count of the fix pass and on the
   mode decode of a pass start. The PE trace has no retired neighbour.
-- ``make gate-pe`` fails on the current RTL. On all four replays (mm, prod,
-  qloop, flush; 10,017 rows compared) the netlist's outputs equal the RTL's
-  with no X, but 352 of the 1,696 flops are X after reset, and X later
-  reaches flops that reset had made known. The check names the chain bits
-  of forwarded words (``op1_chain_reg``, ``m_op_chain``,
-  ``err_op_chain``). The cause has not been traced. The run took 4 minutes
-  36 seconds with ``make -j4``, the synthesis not counted.
+- ``make gate-pe`` fails on the current RTL (Gate-level check). The
+  netlist's outputs equal the RTL's with no X, but X later reaches flops
+  that reset had made known. The check names the chain bits of forwarded
+  words (``op1_chain_reg``, ``m_op_chain``, ``err_op_chain``). The cause has
+  not been traced.
 - A double flip in lkb_seq's job word still ends the job with FAULT under its
   own tag and with its own slot cleared, although the complemented copy
   could let it recover. A prepared descriptor flipped in its own issue cycle
@@ -1560,7 +1465,7 @@ not built yet, or a weakness found by a probe or by reasoning.
   its own, so a flip of it together with a bad word in the same register
   ties that error to the wrong chain (two independent faults). No test
   places a bad fix-bus word and a bad operand word of the other chain in
-  one PE in the same fix pass, so the operand checks that now stay on in
+  one PE in the same fix pass, so the operand checks that stay on in
   that case are covered by reasoning only.
 - The PE's counter and word count copies do not report a flip while the
   counter is idle; the next pass reloads both.
@@ -1589,10 +1494,10 @@ not built yet, or a weakness found by a probe or by reasoning.
   lkb_opmem. After lkb_fadd's port (in lkb_opmem's bank select, for example)
   it is seen only by a later tag check, which ends in an abort rather than a
   recovery.
-- MODEXP and the p and q contexts still build R^2 mod N by about s + 83
+- MODEXP and the p and q contexts build R^2 mod N by about s + 83
   modular doublings each.
-- lkb_seq issues one cycle after a commit; issuing in the commit cycle broke
-  value independence of the cycle count.
+- lkb_seq issues one cycle after a commit, because issuing in the commit
+  cycle would make the cycle count depend on the operand values.
 - Mutant row 29 is waived. eqy cannot prove it equivalent because it
   partitions at the microcode word, and ABC pdr on lkb_seq_step as one
   partition from reset did not finish in 20 minutes. The proof that the row
@@ -1623,23 +1528,13 @@ not built yet, or a weakness found by a probe or by reasoning.
   cannot reach into, so it has no fault injector and the fault tests run in
   the reduced build. The full-size datapath model stays flat for the same
   reason. It is the longest build, so ``test-datapath-full`` runs outside CI.
-- ``make coverage-ci`` was run in parts on three loaded cores and has not
-  been timed in one piece on eight, and ``make coverage`` (full size) has not
-  been run. The monitor's last fix, which counts a lock or zeroize in the
-  cycle of ``job_end`` as idle, was run on ``abort`` and ``first_access``
-  only (see Coverage).
-- Line coverage points with a missing test, not written: three recovery
-  paths of lkb_seq (a rollback while a failed verification is held, a
-  rollback from a checkpoint with bad parity, a microcode copy mismatch), a
-  flip of lkb_mmsched's state to its unused code, and a clash of two pending
-  lkb_fadd writes. The functional holes marked "Missing test" under Coverage
-  have no test either.
-- A whole cold ``make ci`` has not been timed since ``coverage-ci`` and
-  ``formal-ci`` joined CI. The estimate from its parts is within the half
-  hour aimed at on eight cores, but a cold run on two cores may come close to
-  the 120-minute limit (see "CI time"). The largest items are the builds and
-  runs of ``coverage-ci`` and the drawn mutant rows, each of which
-  verilates its unit's testbench again.
+- ``make coverage`` (full size) has not been run, and ``make coverage-ci``
+  has been timed only as a part of ``make ci``.
+- A line coverage point with a missing test, not written: the default arm of
+  lkb_mmsched's complemented state copy, reached only by a flip of the copy
+  to its unused code. The rollback of lkb_seq while a failed verification is
+  held is left uncovered as unreachable, by reasoning with no probe. The
+  functional holes marked "Missing test" under Coverage have no test either.
 - Design review rows without a test: 11 (no layout times the SRAM path,
   because only one PE is laid out), C8 (the 4,095-cycle fallback for a
   dropped operation that never ends, by reasoning) and L4 of the review of
@@ -1681,9 +1576,6 @@ not built yet, or a weakness found by a probe or by reasoning.
   of ``lkb_seq_step`` flipped in the first cycle in which lkb_fmgr is in its
   flush state. The PE alarm comes at cycle 4225 and the SEQ alarm at cycle
   4233. Expected: the abort right after the SEQ alarm.
-- ``make gate-pe`` has not been run again since ``n_acc_reg`` of the PE got
-  its synchronous reset, so the PE netlist's check from X is of the PE before
-  it. ``make gate-top`` passes on the current RTL.
 
 Formal
 ------
@@ -1695,11 +1587,9 @@ undecided or timed-out proof and a task without a readable result all fail the
 target. Every task runs in an sby call of its own, ``FORMAL_JOBS`` at a time
 and each under a limit of ``FORMAL_TIMEOUT`` seconds (3,600 unless set). We do
 not hand sby several tasks at once because this version keeps a job slot for
-every task that fails and then hangs once no slot is left, which the first
-planted fault below ran into. ``make formal-ci`` runs the release-gating
-proofs and the checker lemmas that finish in a few minutes, and runs in
-``make ci``. Its last run passed in 304 s of wall time with
-``FORMAL_JOBS=2``, on the shared machine of the run below. Each harness keeps
+every task that fails and then hangs once no slot is left. ``make formal-ci``
+runs the release-gating proofs and the checker lemmas that finish in a few
+minutes, and runs inside ``make ci`` ("CI time"). Each harness keeps
 its unit whole and drives every port from free inputs, constrained only by the
 handshake the neighbouring unit follows. The properties live in a module bound
 into the unit, with the history registers they need, so every property is one
@@ -1708,9 +1598,9 @@ concurrent SVA: those of lkb_seq in ``rtl/checkers/lkb_formal_mirror_chk.sv``,
 those of the PE in ``lkb_formal_pe_chk.sv`` and those of lkb_resid in
 ``lkb_formal_res_chk.sv``, and every top-level test runs them.
 ``make formal-sva`` also binds the lkb_regs and lkb_seq properties into the
-``test-regs`` and ``test-seq`` testbenches, where both pass on seed 1 (30,142
-checks and 80 cases). The reduced top-level tests of ``test-top`` and
-``test-top-retry`` pass with the new checkers bound in.
+``test-regs`` and ``test-seq`` testbenches, where both pass on seed 1 (30,152
+checks and 98 cases in the run below). The reduced top-level tests of ``test-top`` and
+``test-top-retry`` pass with these checkers bound in.
 
 lkb_regs is proved with the AXI4-Lite and AXI4 ports entirely free and an
 abstract sequencer in place of lkb_seq. The abstract sequencer takes a job
@@ -1740,8 +1630,8 @@ history of the job (commits, the result of the last one, a failed compare, an
 opening, a clear and a stop). A commit counts only while no alarm of lkb_seq
 is pending, because lkb_seq drops a commit that meets its own alarm and issues
 that operation again after the rollback. This is how a commit in the cycle a
-sequencer alarm is raised is covered, so the earlier assumption that no such
-commit comes is gone.
+sequencer alarm is raised is covered, without an assumption that no such
+commit comes.
 
 ==================  ==========================================================
 Property            Meaning
@@ -1813,12 +1703,12 @@ that the bounded search reaches that depth:
 
 A trace under narrower inputs is still a trace of the harness, so these
 assumptions can only make the search miss a completion, never invent one. The
-commit, the retry, ``fadd_done`` and the end of the slot clear stay free. With
-only the original assumptions, an earlier search had covered 23 steps after
-about 50 minutes, and with the descriptor fixed as well it had not got past
-step 26 after 9 minutes. Both tasks are written as assertions that are
-expected to fail, because this version of yosys-witness cannot turn abc's
-counterexample into a trace (``aigsmt none``). ``reach_open`` searches to
+commit, the retry, ``fadd_done`` and the end of the slot clear stay free.
+Without these limits the search reaches only about step 23 in 50 minutes,
+and with the descriptor fixed alone it does not get past step 26 in 9
+minutes. Both tasks are written as assertions that are expected to fail,
+because this version of yosys-witness cannot turn abc's counterexample into
+a trace (``aigsmt none``). ``reach_open`` searches to
 depth 60 and ``reach_verify`` to depth 40, and either fails ``make formal`` if
 its target is not reached.
 
@@ -1926,7 +1816,7 @@ bitwuzla, which is why it is split into ``res_settle`` and ``res_fold``.
 
 The PE's word sums are split the same way. Stated directly, a running sum
 against plain arithmetic (the output sum, the sum of T' and the fix total) was
-left undecided by bitwuzla after 30 minutes in an earlier run. The output sum
+left undecided by bitwuzla after 30 minutes. The output sum
 alone was still undecided after 8 minutes with bitwuzla and after 2 minutes
 with yices or abc pdr. Five carry-save layers that start
 from a free pair are, for the solver, two different adder trees to be shown
@@ -1947,69 +1837,64 @@ check is the conjunction of the five ``pe_res_fix`` tasks and
 solver. A shape lemma fails on any change to the layers of lkb_mmpe_res, even
 one that keeps the residues, and then has to be written again.
 
-The table gives the last run of ``make formal`` with ``FORMAL_JOBS=2`` on
-the current harnesses. Every task was decided and the target passed, in 1,049
-s (18 minutes) of wall time, ``formal-sva`` included (30,142 checks and 80
-cases). The machine was shared, with a load average of about 23 on eight
-cores. The target was run again, whole, on the current RTL (with the state
-copy of the schedulers, the progress limit of lkb_fmgr and the argument lists
-of lkb_seq_desc), and all 48 tasks were decided again and passed, in 23
-minutes 49 seconds of wall time on a machine shared with a whole ``make ci``.
-A task's run time is sby's elapsed time for its own call, front end
-included, and the times in the table are those of the first run. A reachability task passes when its target is reached within the
-bound, and the step is the first at which it is.
+The table gives a run of ``make formal`` on the current RTL with
+``FORMAL_JOBS=4``, on eight cores that also ran one gate-level simulation.
+Every task was decided and the target passed in 330 s of wall time,
+``formal-sva`` included. A task's run time is sby's elapsed time for its own
+call, front end included. A reachability task passes when its target is
+reached within the bound, and the step is the first at which it is.
 
 ==========================  ========  ===============  =========  ================  ========
 Task                        File      Engine           Depth      Result            Run time
 ==========================  ========  ===============  =========  ================  ========
-``jq_level``                regs      abc pdr          unbounded  proved            2 s
-``jq_response``             regs      abc pdr          unbounded  proved            2 s
-``jq_order``                regs      smtbmc yices     unbounded  proved            2 s
-``jq_stays``                regs      abc pdr          unbounded  proved            2 s
-``jq_no_phantom``           regs      abc pdr          unbounded  proved            2 s
-``cq_level``                regs      abc pdr          unbounded  proved            1 s
-``cq_start_room``           regs      abc pdr          unbounded  proved            2 s
-``cq_no_loss``              regs      abc pdr          unbounded  proved            2 s
-``cq_order``                regs      smtbmc yices     unbounded  proved            2 s
-``open_verified``           seq       smtbmc yices     unbounded  proved            41 s
-``open_no_fail``            seq       smtbmc yices     unbounded  proved            32 s
-``open_count``              seq       smtbmc yices     unbounded  proved            55 s
-``fail_status``             seq       smtbmc yices     unbounded  proved            66 s
-``fail_cleared``            seq       smtbmc yices     unbounded  proved            36 s
-``ok_opened``               seq       smtbmc yices     unbounded  proved            46 s
-``reach_open``              seq       abc bmc3         bound 60   reached, step 30  195 s
-``reach_verify``            seq       abc bmc3         bound 40   reached, step 32  138 s
-``layer_quiet_65``          checkers  smtbmc bitwuzla  unbounded  proved            20 s
-``layer_exact_65``          checkers  smtbmc bitwuzla  unbounded  proved            4 s
-``layer_exact_65_last``     checkers  smtbmc bitwuzla  unbounded  proved            33 s
-``layer_quiet_38``          checkers  smtbmc bitwuzla  unbounded  proved            5 s
-``layer_exact_38``          checkers  smtbmc bitwuzla  unbounded  proved            2 s
-``layer_quiet_35``          checkers  smtbmc bitwuzla  unbounded  proved            5 s
-``layer_exact_35``          checkers  smtbmc bitwuzla  unbounded  proved            1 s
-``acc_quiet``               checkers  smtbmc bitwuzla  unbounded  proved            53 s
-``acc_parity``              checkers  smtbmc bitwuzla  unbounded  proved            8 s
-``delay_quiet``             checkers  smtbmc bitwuzla  unbounded  proved            5 s
-``qadd_agree``              checkers  smtbmc bitwuzla  unbounded  proved            2 s
-``res_add``                 checkers  smtbmc bitwuzla  unbounded  proved            1 s
-``res_fold``                checkers  smtbmc bitwuzla  unbounded  proved            34 s
-``res_sums``                checkers  smtbmc bitwuzla  unbounded  proved            2 s
-``res_settle``              checkers  smtbmc bitwuzla  unbounded  proved            1 s
-``res_decide``              checkers  smtbmc bitwuzla  unbounded  proved            1 s
-``pe_res_in``               checkers  smtbmc bitwuzla  unbounded  proved            46 s
-``pe_res_in_sum``           checkers  smtbmc bitwuzla  unbounded  proved            56 s
-``pe_res_out_shape``        checkers  smtbmc bitwuzla  unbounded  proved            2 s
-``pe_res_delta``            checkers  smtbmc bitwuzla  unbounded  proved            5 s
-``pe_res_pass``             checkers  smtbmc bitwuzla  unbounded  proved            299 s
-``pe_res_fix_n``            checkers  smtbmc bitwuzla  unbounded  proved            3 s
-``pe_res_fix_acc_shape``    checkers  smtbmc bitwuzla  unbounded  proved            2 s
-``pe_res_fix_last_shape``   checkers  smtbmc bitwuzla  unbounded  proved            1 s
-``pe_res_fix_total_shape``  checkers  smtbmc bitwuzla  unbounded  proved            1 s
-``pe_res_fix_flag``         checkers  smtbmc bitwuzla  unbounded  proved            2 s
-``pe_res_layer``            checkers  smtbmc bitwuzla  unbounded  proved            2 s
-``pe_res_reduce``           checkers  smtbmc bitwuzla  unbounded  proved            75 s
-``prove``                   seq_eqv   smtbmc yices     unbounded  proved            160 s
-``prove_full``              seq_eqv   smtbmc yices     unbounded  proved            163 s
-``negative``                seq_eqv   abc bmc3         bound 20   reached, step 5   31 s
+``jq_level``                regs      abc pdr          unbounded  proved            0 s
+``jq_response``             regs      abc pdr          unbounded  proved            0 s
+``jq_order``                regs      smtbmc yices     unbounded  proved            0 s
+``jq_stays``                regs      abc pdr          unbounded  proved            0 s
+``jq_no_phantom``           regs      abc pdr          unbounded  proved            0 s
+``cq_level``                regs      abc pdr          unbounded  proved            0 s
+``cq_start_room``           regs      abc pdr          unbounded  proved            0 s
+``cq_no_loss``              regs      abc pdr          unbounded  proved            0 s
+``cq_order``                regs      smtbmc yices     unbounded  proved            0 s
+``open_verified``           seq       smtbmc yices     unbounded  proved            9 s
+``open_no_fail``            seq       smtbmc yices     unbounded  proved            8 s
+``open_count``              seq       smtbmc yices     unbounded  proved            13 s
+``fail_status``             seq       smtbmc yices     unbounded  proved            20 s
+``fail_cleared``            seq       smtbmc yices     unbounded  proved            9 s
+``ok_opened``               seq       smtbmc yices     unbounded  proved            9 s
+``reach_open``              seq       abc bmc3         bound 60   reached, step 30  32 s
+``reach_verify``            seq       abc bmc3         bound 40   reached, step 32  39 s
+``layer_quiet_65``          checkers  smtbmc bitwuzla  unbounded  proved            5 s
+``layer_exact_65``          checkers  smtbmc bitwuzla  unbounded  proved            1 s
+``layer_exact_65_last``     checkers  smtbmc bitwuzla  unbounded  proved            9 s
+``layer_quiet_38``          checkers  smtbmc bitwuzla  unbounded  proved            1 s
+``layer_exact_38``          checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``layer_quiet_35``          checkers  smtbmc bitwuzla  unbounded  proved            1 s
+``layer_exact_35``          checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``acc_quiet``               checkers  smtbmc bitwuzla  unbounded  proved            17 s
+``acc_parity``              checkers  smtbmc bitwuzla  unbounded  proved            2 s
+``delay_quiet``             checkers  smtbmc bitwuzla  unbounded  proved            1 s
+``qadd_agree``              checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``res_add``                 checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``res_fold``                checkers  smtbmc bitwuzla  unbounded  proved            12 s
+``res_sums``                checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``res_settle``              checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``res_decide``              checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``pe_res_in``               checkers  smtbmc bitwuzla  unbounded  proved            15 s
+``pe_res_in_sum``           checkers  smtbmc bitwuzla  unbounded  proved            16 s
+``pe_res_out_shape``        checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``pe_res_delta``            checkers  smtbmc bitwuzla  unbounded  proved            2 s
+``pe_res_pass``             checkers  smtbmc bitwuzla  unbounded  proved            118 s
+``pe_res_fix_n``            checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``pe_res_fix_acc_shape``    checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``pe_res_fix_last_shape``   checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``pe_res_fix_total_shape``  checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``pe_res_fix_flag``         checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``pe_res_layer``            checkers  smtbmc bitwuzla  unbounded  proved            0 s
+``pe_res_reduce``           checkers  smtbmc bitwuzla  unbounded  proved            20 s
+``prove``                   seq_eqv   smtbmc yices     unbounded  proved            41 s
+``prove_full``              seq_eqv   smtbmc yices     unbounded  proved            40 s
+``negative``                seq_eqv   abc bmc3         bound 20   reached, step 5   13 s
 ==========================  ========  ===============  =========  ================  ========
 
 The third harness, ``seq_eqv``, shows that mutant row 29 changes no output
@@ -2025,7 +1910,7 @@ and it must find an output difference, which abc bmc3 does at step 5.
 
 Planted faults show that the checks can fail. Each was applied to a copy of
 ``rtl/`` and run once by hand. With ``slot_open`` also asserted in
-``S_ISSUE``, ``open_verified`` is no longer proved. Without the
+``S_ISSUE``, ``open_verified`` is not proved. Without the
 ``(x & y & z)`` term of a group's tester, ``layer_quiet_65`` fails at step 2.
 With the carry input of lkb_mmqadd dropped, ``qadd_agree`` fails, and without
 the end-around carry of lkb_res_add, ``res_add`` fails. With the settle count
@@ -2034,7 +1919,8 @@ lkb_regs without the full check on submission, ``jq_response`` fails, and
 with the FIFO head read one entry late ``jq_order`` and ``cq_order`` are left
 undecided, which ``make formal`` reports as a failure.
 
-The tasks that changed were checked the same way. Each fault below is a
+The PE residue tasks and ``reach_verify`` are checked with planted faults
+as well. Each fault below is a
 deliberate test bug, applied to a copy of ``rtl/`` (the last one to a copy of
 the harness) and run once with sby on the committed ``.sby`` files. None of
 them is part of the product.
@@ -2058,8 +1944,8 @@ The rollback after a failed verification ends      ``reach_verify``            n
 with FAULT instead of VERIFY
 =================================================  ==========================  ===========================
 
-A first choice of fault for ``pe_res_fix_flag``, ``res_pair_zero`` without
-the all-ones pair, left it proved. A layer's sum and carry are both all ones
+``res_pair_zero`` without the all-ones pair leaves ``pe_res_fix_flag``
+proved. A layer's sum and carry are both all ones
 only when its three inputs are, and the layer that ends the sum of T' adds
 a digit of 0 or 1, so the fix total can never be the all-ones pair (see
 Known issues for the pass check).

@@ -106,11 +106,11 @@ the last column. The limits are the specification's, and
 | Retry of one chain after a ring buffer, feed, fix bus, result word, tag or ECC alarm, s = 32 and s = 64 | at most 129 and 231 cycles | 227 and 329 | `make test-datapath-full` | current RTL |
 | Retry of both multiplications after a full flush, s = 32 and s = 64 | 143 and 235 cycles | 227 and 329 | `make test-datapath-full` | current RTL |
 | Transient recovery of alarmed runs, RSA-2048, 2,000 flips | 357 of 357 (100%), none in FAULT, wrong or hung | 95% | `make campaign-recovery` | current RTL |
-| Retry cost in the recovery campaign, worst of 337 recovered runs | 144 cycles | 227 | `make campaign-recovery` | current RTL |
+| Retry cost in the recovery campaign, worst of the 337 recovered runs that converged | 144 cycles | 227 | `make campaign-recovery` | current RTL |
 | Stuck-at detection coverage, one PE, whole list of 311,276 collapsed faults | 99.94% of 70,948 faults that corrupt a result (40 misses) | 99% | `make detect-pe` | current RTL |
 | Stuck-at detection coverage, lkb_fadd with its downstream checks, whole list of 135,060 collapsed faults | 99.12% of 2,152 faults that corrupt a result (19 misses) | 99% | `make detect-fadd` | current RTL |
-| Line coverage at the reduced size, all modules together (three modules of constant functions are under 90%) | 96.4% (1,406 of 1,458 lines) | 90% | `make coverage-ci` | current RTL |
-| Coverage points on blocks and branch arms at the reduced size | 97.7% (693 of 709) | 90% | `make coverage-ci` | current RTL |
+| Line coverage at the reduced size, all modules together (three modules of constant functions are under 90%) | 96.4% (1,410 of 1,462 lines) | 90% | `make coverage-ci` | current RTL |
+| Coverage points on blocks and branch arms at the reduced size | 97.8% (697 of 713) | 90% | `make coverage-ci` | current RTL |
 | Drawn mutant rows that are killed (the table holds 31) | 30 of 31, and row 29 waived | every row killed or waived, at most two waived | `make mutants` | current RTL |
 | Release-gating properties of lkb_seq proved without a depth bound | 6 of 6 | all | `make formal` | current RTL |
 | Checker mutants that silence one alarm source each, killed by a test | 36 of 36 | all | `make mutants-checkers` | current RTL |
@@ -121,20 +121,16 @@ the last column. The limits are the specification's, and
 | Whole design, worst slack at 480 MHz, before placement, `rst_n` timed | +129.1 ps | 0 | `make synth` | current RTL |
 | Whole design, worst slack from `rst_n` at its 625 ps budget | +187.6 ps | 0 | `make synth` | current RTL |
 | Whole design, cells | 2,202,661 | | `make synth` | current RTL |
-| Layout of one PE: routed, no DRC violation, no negative setup or hold slack | not routed; after global routing, setup -8.1 ps at WC on one input path (478 MHz) and hold +14.6 ps at BC; detailed routing stopped after its first iteration with 9,541 violations | routed, clean | `make pnr` | current PE before the reset of `n_acc_reg` |
+| Layout of one PE: routed, no DRC violation, no negative setup or hold slack | not routed; after global routing, setup -8.1 ps at WC on one input path (478 MHz) and hold +14.6 ps at BC; detailed routing stopped after its first iteration with 9,541 violations | routed, clean | `make pnr` | PE of the current RTL without the reset of `n_acc_reg` |
 | Netlist of one PE from X against the RTL, four datapath tests | fails: no mismatch on 10,017 compared rows and no X on an output, but 352 of 1,696 flops are X after reset, and X later reaches known flops (cause not traced) | same, every flop known after reset | `make gate-pe` | current RTL |
 | Netlist of the reduced top level from X: known control outputs after reset, one MONTMUL and one MODEXP against the reference model | passes, no X on an output or a known flop in 6,208 cycles | passes | `make gate-top` | current RTL |
-| Cold CI run from a clean clone, eight cores | 33 minutes | 30 minutes (aim) | `make ci` | CI before `coverage-ci` and `formal-ci` joined it, not timed since |
+| Cold CI run from a clean clone with an empty HOME, eight cores | 13 minutes 30 seconds (102 CPU-minutes) | 30 minutes (aim) | `make ci` (through `.ci/run`) | current RTL |
 
 The RTL before the held write of lkb_fadd also lacks the PE-local checks, the
 retirement rule, the mask copies and the chain bit of forwarded words, and
-the held write adds one cycle to every operation. The RTL before the PE-local
-checks lacks the fix input check of every PE as well. The PE before the fix
-input check has its other local checks but not the chain bit of forwarded
-words or the check of its fix input register. The reset additions are the
-synchronous resets given to datapath registers for the gate-level check
-(`doc/design.rst`, "Reset and sweep"), which change no cycle after reset; the
-RTL before them also lacks the scheduler state copy and the progress limit.
+the held write adds one cycle to every operation. The PE of the layout row
+lacks only the synchronous reset of `n_acc_reg`, which changes no cycle after
+reset (`doc/design.rst`, "Reset and sweep").
 
 ## Open issues
 
@@ -154,8 +150,6 @@ items are these:
   into the array's second alarm record) have less margin than the PE's
   layout lost to wires and the clock tree, and the top level is not laid
   out.
-- A cold `make ci` has not been timed since `coverage-ci` and `formal-ci`
-  joined CI. `doc/verification.rst` (CI time) estimates it from its parts.
 - A flip of lkb_seq's step state or checkpoint in the cycle of an issue or
   commit ends the job in FAULT or VERIFY (nothing is released) instead of
   recovering, and one such case ends only at the progress limit.
